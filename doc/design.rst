@@ -18,7 +18,7 @@ Module            Unit                    Work
 ================= ======================= ==================================================
 dsd_regs          register file           AXI4-Lite slave, CTRL, IRQ, ring registers
 dsd_job_proc      job processor           ring fetch, field checks, job table, status, abort
-dsd_input_buf     input buffer            stream intake, framing, time-out, groups, y FIFO
+dsd_input_buf     input buffer            stream intake, framing, time-out, FIFOs, groups
 dsd_qr            QR unit                 regularized sorted QR, filter, weights, flags
 dsd_rotate        rotation                ȳ for four REs per group, tag allocation
 dsd_dispatch      dispatcher              RE queue, engine choice, budgets, erasure bypass
@@ -63,15 +63,31 @@ Group and RE flow
 A job that is not rejected yields exactly ``SYM_COUNT * PRB_COUNT * 3`` group
 records, in RE order, the last one marked ``last``, and four ``rx_t`` records
 per group in the same order. Filler groups for missing input carry an erasure
-bit and zero samples, so the count never changes. A group leaves the input buffer only once its four
-samples (or their fillers) are in the y FIFO, and a group with a filler sample
-carries ``ERASE_MISSING``. Filler groups have σ² = 0 and zero channel entries.
-``symbol`` and ``prb`` count from 0 within the job. The QR unit passes every
-group through in order, erased or not. The rotation takes one QR group and its
-four ``rx_t`` records, allocates four tags in RE order (the last RE of the job
-marked ``last`` in its reorder-buffer metadata) and writes four ``re_t``
-records to the dispatcher. An RE is erased when its group's erase bits are set
-or its own ȳ saturates.
+bit and zero samples, so the count never changes. ``symbol`` and ``prb`` count
+from 0 within the job.
+
+In the input buffer the channel intake checks the framing and writes the job's
+beats to a 32-word channel FIFO, from which the group builder reads them. The
+intake's lead counter starts at 31 beats, loses one for every beat placed in
+the packet and gains four for every group of samples written to the y FIFO
+(five at the end of a PRB, for the next header). Channel READY is held low
+while the next beat would take it below zero, which gives the channel lead of
+the interface chapter, and the lead stops applying once the sample packet has
+ended. When the builder waits for a group's samples at the lead, the FIFO holds
+at most 27 words, so only a QR unit stall can fill it. A group leaves the input
+buffer only once its four samples (or their fillers) are in the y FIFO, and a
+group with a filler sample carries ``ERASE_MISSING``. After a time-out, the
+first group without all its samples and every group after it leave as fillers,
+whatever the FIFO still holds, so the result does not depend on how far the
+channel led. Filler groups have σ² = 0 and zero channel entries. The FIFO is
+emptied when the builder turns to fillers, after a framing error and on a
+flush, and ``inbuf_idle`` stays low until it is empty.
+
+The QR unit passes every group through in order, erased or not. The rotation
+takes one QR group and its four ``rx_t`` records, allocates four tags in RE
+order (the last RE of the job marked ``last`` in its reorder-buffer metadata)
+and writes four ``re_t`` records to the dispatcher. An RE is erased when its
+group's erase bits are set or its own ȳ saturates.
 
 The rotation computes, for level k and antenna r,
 

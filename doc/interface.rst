@@ -256,15 +256,48 @@ previous job ended early (short packet, time-out, newer sequence number), or it
 was rejected and its packets drained. Stream READY is low while no job is
 taking input, so packets that arrive early wait with the sender.
 
-The two streams are independent, and the sender must drive them so. The block
-may hold one stream's READY low until the other stream has delivered the REs
-that belong with what it holds: the samples can lead the channel by up to 256
-REs (the y FIFO), but the channel can lead the samples by about one group,
-because a group leaves the input buffer only once its four samples are in. A
-sender that finishes one packet before it starts the other stalls until
-INPUT_TIMEOUT ends the job. The first
-beat of a job's packet on each stream must have the start bit, and the packet's
-sequence number is compared with SEQ modulo 2^16.
+The two streams are independent, and the sender must drive them so. Either
+stream may lead the other by a fixed amount. Past it, the block holds that
+stream's READY low until the other stream catches up.
+
+The channel stream may lead by two PRBs beyond the group whose samples are
+awaited. Count the job's channel beats from 1 at its start beat, headers
+included, and let r be the number of the job's samples that the block has
+counted, so that group g = ⌊r/4⌋ (from 0) is the one awaited. The block takes
+channel beat n only while
+
+``n ≤ 13 · ⌊g/3⌋ + 4 · (g mod 3) + 31``
+
+which is every beat up to the end of group g and 26 beats more. For example,
+before any sample it takes beats 1 to 31 (PRB 0, PRB 1, and the header and
+first group of PRB 2), and beat 32 waits for the fourth sample. A sample counts
+from the second cycle after the cycle in which the block takes it, and later
+while the y FIFO is full. The lead ends when the job's sample packet ends (at
+its TLAST or a start bit inside it) or the job's input is cut short by a
+time-out or a newer sequence number, and from then on the rest of the channel
+packet is taken as fast as the block can use it. The lead does not reach into
+the next job: the next job's channel packet waits with the sender until this
+job's input has ended, apart from its first beat, which the block takes and
+holds when it comes right behind this job's last beat. Within the lead, READY
+stays high as long as the QR unit keeps up with the groups; a QR unit that
+falls behind can fill the channel FIFO and hold READY low earlier.
+
+The samples may lead by the y FIFO. The block holds at most 257 samples that
+the rotation has not taken, 256 in the y FIFO and one in the intake, and takes
+the next sample beat in the cycle after the rotation takes one. The rotation
+takes a group's four samples together with the group's QR result, so at the
+ports the sample stream can lead the channel stream by 257 REs plus those of
+the groups that have left the input buffer and not yet reached the rotation.
+
+Cycles in which the block holds a stream's READY low never count toward the
+time-out, but the other stream's idle cycles do (see below). A sender that
+sends the whole channel packet before the first sample therefore ends as
+INPUT_TIMEOUT when the packet is longer than 31 beats, which is any job with
+SYM_COUNT × PRB_COUNT above 2. A sender that sends every PRB's channel beats
+before that PRB's samples never reaches the lead.
+
+The first beat of a job's packet on each stream must have the start bit, and
+the packet's sequence number is compared with SEQ modulo 2^16.
 
 * Equal: the packet belongs to this job.
 * Older (SEQ minus the packet's number is 1 to 32767): the packet is stale and
@@ -317,7 +350,8 @@ ignored when the table is empty. During an abort:
 1. No descriptor is fetched. The input intake stops taking new groups. A packet
    that has started on either stream is drained to its TLAST (or until the
    time-out). Packets that have not started are left with the sender and are
-   dropped later as stale.
+   dropped later as stale, also when the first beat of one is already held in
+   the block.
 2. Every RE already admitted to the reorder buffer and not yet released leaves
    as an erasure, in order, whether or not its result has arrived.
 3. The open LLR packet closes. If LLRs of it are still held, they leave with

@@ -1,11 +1,11 @@
-// Input buffer: job control, time-out and y FIFO around the two stream intakes
+// Input buffer: job control, time-out and FIFOs around the two stream intakes
 //
-// One job at a time takes input. The channel intake builds groups for the QR
-// unit and the received-sample intake fills the y FIFO, each one checking its
-// own packet's framing. This module keeps the job's code (first error wins),
-// counts the input time-out, tells both intakes when the job is abandoned, and
-// reports the end of the job's input once both intakes have written every
-// record of the job.
+// One job at a time takes input. The channel intake writes the job's beats to
+// the channel FIFO, the group builder reads them into groups for the QR unit,
+// and the received-sample intake fills the y FIFO; each intake checks its own
+// packet's framing. This module keeps the job's code (first error wins),
+// counts the input time-out, tells the intakes when the job is abandoned, and
+// reports the end of the job's input once every record of the job is written.
 module dsd_input_buf
   import dsd_pkg::*;
 (
@@ -48,6 +48,9 @@ module dsd_input_buf
 
   localparam int Y_FIFO_DEPTH = 256;
   localparam int Y_LEVEL_W = $clog2(Y_FIFO_DEPTH + 1);
+  // At the channel lead the builder waits with at most 27 beats queued
+  localparam int CHAN_FIFO_DEPTH = 32;
+  localparam int CHAN_LEVEL_W = $clog2(CHAN_FIFO_DEPTH + 1);
   localparam int COUNT_W = TIMEOUT_W + 1;
   localparam int RE_COUNT_W = 16;
 
@@ -85,7 +88,11 @@ module dsd_input_buf
   logic chan_length_error;
   logic chan_stall;
   logic chan_done;
+  logic chan_intake_done;
   logic chan_idle;
+  logic chan_ended;
+  logic group_complete;
+  logic group_idle;
   logic rx_started;
   logic rx_newer;
   logic rx_length_error;
@@ -95,6 +102,20 @@ module dsd_input_buf
   logic [RE_COUNT_W-1:0] rx_count;
   logic rx_filling;
   logic [RE_COUNT_W-1:0] rx_fill_start;
+  logic rx_group_end;
+  logic rx_prb_end;
+  logic rx_ended;
+
+  // Channel FIFO
+  logic chan_fifo_valid;
+  logic fifo_chan_ready;
+  logic [AXIS_W-1:0] chan_fifo_data;
+  logic fifo_group_valid;
+  logic group_fifo_ready;
+  logic [AXIS_W-1:0] fifo_group_data;
+  logic group_fifo_discard;
+  logic [CHAN_LEVEL_W-1:0] chan_level;
+  logic chan_fifo_empty;
 
   // y FIFO
   logic rx_fifo_valid;
@@ -207,9 +228,9 @@ module dsd_input_buf
   end
 
   // Stream intakes
-  dsd_input_chan #(
-      .RE_COUNT_W(RE_COUNT_W)
-  ) u_chan (
+  assign chan_done = chan_intake_done && (reject_q || group_complete);
+
+  dsd_input_chan u_chan (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .s_axis_chan_tvalid       (s_axis_chan_tvalid),
@@ -223,26 +244,74 @@ module dsd_input_buf
       .ctrl_chan_flush          (jp_flush),
       .ctrl_chan_abandon_framing(abandon_framing_q),
       .ctrl_chan_abandon_timeout(abandon_timeout_q),
-      .ctrl_chan_framed         (framed_q),
-      .ctrl_chan_open           (open),
-      .ctrl_chan_slot           (slot_q),
       .ctrl_chan_seq            (seq_q),
       .ctrl_chan_last_symbol    (last_symbol_q),
       .ctrl_chan_last_prb       (last_prb_q),
-      .ctrl_chan_nt             (nt_q),
       .ctrl_chan_reject         (reject_q),
-      .rx_chan_count            (rx_count),
-      .rx_chan_filling          (rx_filling),
-      .rx_chan_fill_start       (rx_fill_start),
+      .rx_chan_group_end        (rx_group_end),
+      .rx_chan_prb_end          (rx_prb_end),
+      .rx_chan_ended            (rx_ended),
       .chan_ctrl_started        (chan_started),
       .chan_ctrl_newer          (chan_newer),
       .chan_ctrl_length_error   (chan_length_error),
       .chan_ctrl_stall          (chan_stall),
-      .chan_ctrl_done           (chan_done),
+      .chan_ctrl_done           (chan_intake_done),
       .chan_ctrl_idle           (chan_idle),
-      .inbuf_qr_valid           (inbuf_qr_valid),
-      .qr_inbuf_ready           (qr_inbuf_ready),
-      .inbuf_qr_group           (inbuf_qr_group)
+      .chan_group_ended         (chan_ended),
+      .chan_fifo_valid          (chan_fifo_valid),
+      .fifo_chan_ready          (fifo_chan_ready),
+      .chan_fifo_data           (chan_fifo_data)
+  );
+
+  // Channel FIFO, emptied whenever the builder gives its contents up, which
+  // includes every flush
+  assign chan_fifo_empty = (chan_level == '0);
+
+  dsd_fifo #(
+      .WIDTH(AXIS_W),
+      .DEPTH(CHAN_FIFO_DEPTH)
+  ) u_chan_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (group_fifo_discard),
+      .in_valid (chan_fifo_valid),
+      .in_ready (fifo_chan_ready),
+      .in_data  (chan_fifo_data),
+      .out_valid(fifo_group_valid),
+      .out_ready(group_fifo_ready),
+      .out_data (fifo_group_data),
+      .level    (chan_level)
+  );
+
+  dsd_input_group #(
+      .RE_COUNT_W(RE_COUNT_W)
+  ) u_group (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ctrl_group_active     (active_q),
+      .ctrl_group_flush      (jp_flush),
+      .ctrl_group_framed     (framed_q),
+      .ctrl_group_timed_out  (timed_out_q),
+      .ctrl_group_open       (open),
+      .ctrl_group_slot       (slot_q),
+      .ctrl_group_last_symbol(last_symbol_q),
+      .ctrl_group_last_prb   (last_prb_q),
+      .ctrl_group_nt         (nt_q),
+      .ctrl_group_reject     (reject_q),
+      .chan_group_ended      (chan_ended),
+      .fifo_group_valid      (fifo_group_valid),
+      .group_fifo_ready      (group_fifo_ready),
+      .fifo_group_data       (fifo_group_data),
+      .fifo_group_empty      (chan_fifo_empty),
+      .group_fifo_discard    (group_fifo_discard),
+      .rx_group_count        (rx_count),
+      .rx_group_filling      (rx_filling),
+      .rx_group_fill_start   (rx_fill_start),
+      .group_ctrl_complete   (group_complete),
+      .group_ctrl_idle       (group_idle),
+      .inbuf_qr_valid        (inbuf_qr_valid),
+      .qr_inbuf_ready        (qr_inbuf_ready),
+      .inbuf_qr_group        (inbuf_qr_group)
   );
 
   dsd_input_rx #(
@@ -272,9 +341,12 @@ module dsd_input_buf
       .rx_ctrl_stall          (rx_stall),
       .rx_ctrl_done           (rx_done),
       .rx_ctrl_idle           (rx_idle),
-      .rx_chan_count          (rx_count),
-      .rx_chan_filling        (rx_filling),
-      .rx_chan_fill_start     (rx_fill_start),
+      .rx_chan_group_end      (rx_group_end),
+      .rx_chan_prb_end        (rx_prb_end),
+      .rx_chan_ended          (rx_ended),
+      .rx_group_count         (rx_count),
+      .rx_group_filling       (rx_filling),
+      .rx_group_fill_start    (rx_fill_start),
       .rx_fifo_valid          (rx_fifo_valid),
       .fifo_rx_ready          (fifo_rx_ready),
       .rx_fifo_data           (rx_fifo_data)
@@ -315,6 +387,7 @@ module dsd_input_buf
     end
   end
 
-  assign inbuf_idle = !active_q && chan_idle && rx_idle && (y_level == '0) && !inbuf_jp_done_valid;
+  assign inbuf_idle = !active_q && chan_idle && chan_fifo_empty && group_idle && rx_idle &&
+                      (y_level == '0) && !inbuf_jp_done_valid;
 
 endmodule

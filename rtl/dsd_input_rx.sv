@@ -34,15 +34,20 @@ module dsd_input_rx
     input logic              ctrl_rx_reject,
 
     // Job events
-    output logic                  rx_ctrl_started,
-    output logic                  rx_ctrl_newer,
-    output logic                  rx_ctrl_length_error,
-    output logic                  rx_ctrl_stall,
-    output logic                  rx_ctrl_done,
-    output logic                  rx_ctrl_idle,
-    output logic [RE_COUNT_W-1:0] rx_chan_count,
-    output logic                  rx_chan_filling,
-    output logic [RE_COUNT_W-1:0] rx_chan_fill_start,
+    output logic rx_ctrl_started,
+    output logic rx_ctrl_newer,
+    output logic rx_ctrl_length_error,
+    output logic rx_ctrl_stall,
+    output logic rx_ctrl_done,
+    output logic rx_ctrl_idle,
+
+    // Progress seen by the channel intake and the group builder
+    output logic                  rx_chan_group_end,
+    output logic                  rx_chan_prb_end,
+    output logic                  rx_chan_ended,
+    output logic [RE_COUNT_W-1:0] rx_group_count,
+    output logic                  rx_group_filling,
+    output logic [RE_COUNT_W-1:0] rx_group_fill_start,
 
     // Samples to the y FIFO
     output logic rx_fifo_valid,
@@ -55,6 +60,8 @@ module dsd_input_rx
   localparam int USER_START = 0;
   localparam int USER_SEQ_LSB = 1;
   localparam logic [RE_W-1:0] LAST_RE = RE_W'(RES_PER_PRB - 1);
+  localparam int GROUP_RE_W = $clog2(GROUP_RES);
+  localparam logic [GROUP_RE_W-1:0] LAST_GROUP_RE = GROUP_RE_W'(GROUP_RES - 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -326,7 +333,7 @@ module dsd_input_rx
     end
   end
 
-  // Progress seen by the channel intake, which marks groups with missing samples
+  // Progress seen by the group builder, which marks groups with missing samples
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q      <= '0;
@@ -347,9 +354,14 @@ module dsd_input_rx
     end
   end
 
-  assign rx_chan_count = count_q;
-  assign rx_chan_filling = filling_q;
-  assign rx_chan_fill_start = fill_start_q;
+  assign rx_group_count = count_q;
+  assign rx_group_filling = filling_q;
+  assign rx_group_fill_start = fill_start_q;
+
+  // Sample groups for the channel lead, fillers included
+  assign rx_chan_group_end = push_any && (re_q[GROUP_RE_W-1:0] == LAST_GROUP_RE);
+  assign rx_chan_prb_end = push_any && (re_q == LAST_RE);
+  assign rx_chan_ended = (state_q == ST_DONE) || (state_q == ST_DROP);
 
   // FIFO write
   assign rx_fifo_valid = push_any && !ctrl_rx_reject;

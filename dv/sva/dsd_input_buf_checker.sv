@@ -15,6 +15,7 @@ module dsd_input_buf_checker
     input logic   [      AXIS_W-1:0] s_axis_rx_tdata,
     input logic                      s_axis_rx_tlast,
     input logic   [  RX_TUSER_W-1:0] s_axis_rx_tuser,
+    input logic                      jp_inbuf_valid,
     input logic                      inbuf_jp_ready,
     input logic                      inbuf_jp_done_valid,
     input logic                      inbuf_qr_valid,
@@ -33,16 +34,43 @@ module dsd_input_buf_checker
     input logic                      group_push_last,
     input logic                      rx_push,
     input logic                      chan_draining,
-    input logic                      rx_draining
+    input logic                      rx_draining,
+    input logic                      run,
+    input logic                      chan_fifo_write,
+    input logic                      chan_fifo_ready,
+    input logic                      chan_fifo_empty,
+    input logic                      chan_fifo_head_valid,
+    input logic                      chan_fifo_pop,
+    input logic                      chan_fifo_discard,
+    input logic                      chan_in_body,
+    input logic                      chan_hold_valid,
+    input logic                      chan_place_beat,
+    input logic                      chan_final_leaving,
+    input logic                      rx_ended
 );
 
   localparam int COUNT_W = 20;
+  localparam int LEAD_START = 2 * BEATS_PER_PRB + NUM_RX + 1;
 
   logic [COUNT_W-1:0] groups_q;
   logic [COUNT_W-1:0] res_q;
   logic [COUNT_W-1:0] groups_expected;
+  logic [COUNT_W-1:0] chan_placed_q;
+  logic [COUNT_W-1:0] samples_q;
+  logic [COUNT_W-1:0] chan_taken_next;
+  logic [COUNT_W-1:0] chan_lead_limit;
+  logic chan_lead_applies;
 
   assign groups_expected = COUNT_W'((32'(last_symbol) + 1) * (32'(last_prb) + 1) * GROUPS_PER_PRB);
+
+  // Channel lead of the interface chapter: with r samples of the job counted,
+  // the job's channel beats up to 13 * (g / 3) + 4 * (g % 3) + 31, g = r / 4
+  function automatic logic [COUNT_W-1:0] lead_limit(input logic [COUNT_W-1:0] samples);
+    int group;
+    group = int'(samples) / GROUP_RES;
+    return COUNT_W'(BEATS_PER_PRB * (group / GROUPS_PER_PRB) +
+                    NUM_RX * (group % GROUPS_PER_PRB) + LEAD_START);
+  endfunction
 
   // The reset checks start at the second edge, because flops behind a reset
   // synchronizer that starts low in a random initial state see no falling edge
@@ -123,6 +151,78 @@ module dsd_input_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n) inbuf_idle |-> !inbuf_qr_valid && !inbuf_rot_valid)
   else $error("dsd_input_buf: idle while holding a record");
 
+  // Channel FIFO: no beat lost at its input, only the running job's beats go
+  // in, and nothing is left in it between jobs, after a flush or when idle
+  assert_chan_fifo_write_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_fifo_write |-> chan_fifo_ready)
+  else $error("dsd_input_buf: channel beat written to a full FIFO");
+
+  assert_chan_fifo_write_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_fifo_write |-> active && !reject && !jp_flush)
+  else $error("dsd_input_buf: channel FIFO written outside a job");
+
+  assert_chan_fifo_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_fifo_pop |-> chan_fifo_head_valid && !chan_fifo_discard)
+  else $error("dsd_input_buf: group builder read a beat that is not there");
+
+  assert_chan_fifo_empty_at_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_valid && inbuf_jp_ready |-> chan_fifo_empty)
+  else $error("dsd_input_buf: channel FIFO not empty when a job starts");
+
+  assert_chan_fifo_empty_after_job :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |=> chan_fifo_empty)
+  else $error("dsd_input_buf: channel FIFO not empty after a job");
+
+  assert_chan_fifo_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) jp_flush |=> chan_fifo_empty)
+  else $error("dsd_input_buf: flush left words in the channel FIFO");
+
+  assert_idle_chan_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) inbuf_idle |-> chan_fifo_empty)
+  else $error("dsd_input_buf: idle with words in the channel FIFO");
+
+  // Channel lead, counted independently: beats placed in the packet and
+  // samples written for the job. The beat the stream offers would be the
+  // job's beat number placed + held + 1. Past the lead READY is low, and within
+  // it READY is high whenever the holding register and the FIFO have room.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_placed_q <= '0;
+      samples_q     <= '0;
+    end else if (!active || jp_flush) begin
+      chan_placed_q <= '0;
+      samples_q     <= '0;
+    end else begin
+      chan_placed_q <= chan_placed_q + COUNT_W'(chan_place_beat);
+      samples_q     <= samples_q + COUNT_W'(rx_push);
+    end
+  end
+
+  assign chan_taken_next = chan_placed_q + COUNT_W'(chan_hold_valid) + 1'b1;
+  assign chan_lead_limit = lead_limit(samples_q);
+  assign chan_lead_applies = active && !reject && !jp_flush && chan_in_body && !rx_ended &&
+                             !chan_final_leaving;
+
+  assert_chan_lead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_lead_applies && s_axis_chan_tready |-> chan_taken_next <= chan_lead_limit)
+  else
+    $error(
+        "dsd_input_buf: channel beat %0d taken with %0d samples, lead ends at %0d",
+        chan_taken_next,
+        samples_q,
+        chan_lead_limit
+    );
+
+  assert_chan_lead_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_lead_applies && run && (!chan_hold_valid || chan_place_beat) &&
+      chan_taken_next <= chan_lead_limit |-> s_axis_chan_tready)
+  else $error("dsd_input_buf: channel READY low within the lead");
+
   // Record counts of every finished job
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,36 +259,49 @@ module dsd_input_buf_checker
 endmodule
 
 bind dsd_input_buf dsd_input_buf_checker u_input_buf_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .jp_flush           (jp_flush),
-    .s_axis_chan_tvalid (s_axis_chan_tvalid),
-    .s_axis_chan_tready (s_axis_chan_tready),
-    .s_axis_chan_tdata  (s_axis_chan_tdata),
-    .s_axis_chan_tlast  (s_axis_chan_tlast),
-    .s_axis_chan_tuser  (s_axis_chan_tuser),
-    .s_axis_rx_tvalid   (s_axis_rx_tvalid),
-    .s_axis_rx_tready   (s_axis_rx_tready),
-    .s_axis_rx_tdata    (s_axis_rx_tdata),
-    .s_axis_rx_tlast    (s_axis_rx_tlast),
-    .s_axis_rx_tuser    (s_axis_rx_tuser),
-    .inbuf_jp_ready     (inbuf_jp_ready),
-    .inbuf_jp_done_valid(inbuf_jp_done_valid),
-    .inbuf_qr_valid     (inbuf_qr_valid),
-    .qr_inbuf_ready     (qr_inbuf_ready),
-    .inbuf_qr_group     (inbuf_qr_group),
-    .inbuf_rot_valid    (inbuf_rot_valid),
-    .rot_inbuf_ready    (rot_inbuf_ready),
-    .inbuf_rot_rx       (inbuf_rot_rx),
-    .inbuf_idle         (inbuf_idle),
-    .active             (active_q),
-    .finish             (finish),
-    .reject             (reject_q),
-    .last_symbol        (last_symbol_q),
-    .last_prb           (last_prb_q),
-    .group_push         (u_chan.push_any && !reject_q),
-    .group_push_last    (u_chan.final_group),
-    .rx_push            (rx_fifo_valid && fifo_rx_ready),
-    .chan_draining      (u_chan.state_q == u_chan.ST_DROP),
-    .rx_draining        (u_rx.state_q == u_rx.ST_DROP)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .jp_flush            (jp_flush),
+    .s_axis_chan_tvalid  (s_axis_chan_tvalid),
+    .s_axis_chan_tready  (s_axis_chan_tready),
+    .s_axis_chan_tdata   (s_axis_chan_tdata),
+    .s_axis_chan_tlast   (s_axis_chan_tlast),
+    .s_axis_chan_tuser   (s_axis_chan_tuser),
+    .s_axis_rx_tvalid    (s_axis_rx_tvalid),
+    .s_axis_rx_tready    (s_axis_rx_tready),
+    .s_axis_rx_tdata     (s_axis_rx_tdata),
+    .s_axis_rx_tlast     (s_axis_rx_tlast),
+    .s_axis_rx_tuser     (s_axis_rx_tuser),
+    .jp_inbuf_valid      (jp_inbuf_valid),
+    .inbuf_jp_ready      (inbuf_jp_ready),
+    .inbuf_jp_done_valid (inbuf_jp_done_valid),
+    .inbuf_qr_valid      (inbuf_qr_valid),
+    .qr_inbuf_ready      (qr_inbuf_ready),
+    .inbuf_qr_group      (inbuf_qr_group),
+    .inbuf_rot_valid     (inbuf_rot_valid),
+    .rot_inbuf_ready     (rot_inbuf_ready),
+    .inbuf_rot_rx        (inbuf_rot_rx),
+    .inbuf_idle          (inbuf_idle),
+    .active              (active_q),
+    .finish              (finish),
+    .reject              (reject_q),
+    .last_symbol         (last_symbol_q),
+    .last_prb            (last_prb_q),
+    .group_push          (u_group.push_any),
+    .group_push_last     (u_group.final_group),
+    .rx_push             (rx_fifo_valid && fifo_rx_ready),
+    .chan_draining       (u_chan.state_q == u_chan.ST_DROP),
+    .rx_draining         (u_rx.state_q == u_rx.ST_DROP),
+    .run                 (run_q),
+    .chan_fifo_write     (chan_fifo_valid),
+    .chan_fifo_ready     (fifo_chan_ready),
+    .chan_fifo_empty     (chan_fifo_empty),
+    .chan_fifo_head_valid(fifo_group_valid),
+    .chan_fifo_pop       (group_fifo_ready),
+    .chan_fifo_discard   (group_fifo_discard),
+    .chan_in_body        (u_chan.state_q == u_chan.ST_BODY),
+    .chan_hold_valid     (u_chan.hold_valid_q),
+    .chan_place_beat     (u_chan.write_beat),
+    .chan_final_leaving  (u_chan.hold_pop && (u_chan.head_last || u_chan.final_beat)),
+    .rx_ended            (rx_ended)
 );

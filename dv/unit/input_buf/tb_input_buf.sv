@@ -1,9 +1,15 @@
-// Input buffer unit test: framing, errors, time-out, flush and reset
+// Input buffer unit test: framing, errors, time-out, lead, flush and reset
 module tb_input_buf;
   import dsd_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int PHASE_GUARD = 400000;
+
+  // Stream leads of the interface chapter
+  localparam int CHAN_LEAD_START = 31;
+  localparam int SAMPLE_LEAD_DELAY = 2;
+  localparam int Y_FIFO_SAMPLES = 256;
+  localparam int SAMPLES_HELD = Y_FIFO_SAMPLES + 1;
 
   // Record checking modes
   localparam int CHECK_EXACT = 0;
@@ -32,6 +38,16 @@ module tb_input_buf;
     int gap;
     int after_job;
     bit timeout_gap;
+    // Sender order: offered only from need_delay cycles after the other
+    // stream's beat need_other was taken
+    int need_other;
+    int need_delay;
+    // Checks: taken in the first cycle it is offered, or taken exactly
+    // take_delay cycles after the other stream's beat take_after (or one
+    // cycle after this stream's previous beat, whichever is later)
+    bit no_stall;
+    int take_after;
+    int take_delay;
   } beat_s;
 
   typedef struct {
@@ -150,6 +166,14 @@ module tb_input_buf;
   int model_chan_cursor;
   int model_rx_cursor;
 
+  // Handshakes seen by the monitor, with the cycle of each
+  longint monitor_cycle;
+  int chan_seen;
+  int rx_seen;
+  longint chan_taken_at[int];
+  longint rx_taken_at[int];
+  int bound_waits;
+
   // Expected records
   expect_group_s expect_groups[$];
   expect_rx_s expect_rx[$];
@@ -202,7 +226,34 @@ module tb_input_buf;
     beat.gap = 0;
     beat.after_job = -1;
     beat.timeout_gap = 0;
+    beat.need_other = -1;
+    beat.need_delay = 0;
+    beat.no_stall = 0;
+    beat.take_after = -1;
+    beat.take_delay = 0;
     return beat;
+  endfunction
+
+  // Channel lead: the last channel beat of a job, counted from 1 at the start
+  // beat, that the block takes once it has counted the given number of samples
+  function automatic int chan_lead_limit(input int samples);
+    int group;
+    group = samples / GROUP_RES;
+    return BEATS_PER_PRB * (group / GROUPS_PER_PRB) + NUM_RX * (group % GROUPS_PER_PRB) +
+        CHAN_LEAD_START;
+  endfunction
+
+  // Samples the block must count before it takes channel beat number beat
+  function automatic int samples_for_beat(input int beat);
+    int samples;
+    int limit;
+    samples = 0;
+    limit   = chan_lead_limit(samples);
+    while (limit < beat) begin
+      samples += GROUP_RES;
+      limit = chan_lead_limit(samples);
+    end
+    return samples;
   endfunction
 
   function automatic logic [AXIS_W-1:0] random_data();
@@ -678,6 +729,24 @@ module tb_input_buf;
 
   // Drivers
 
+  // A beat that waits for its job's acceptance or for a beat of the other
+  // stream may be offered once that has happened long enough ago. The
+  // monitor's cycle is the one before the cycle that this decision drives.
+  function automatic bit may_offer(input bit is_chan, input beat_s beat);
+    if (jobs_accepted <= beat.after_job) begin
+      return 0;
+    end
+    if (beat.need_other < 0) begin
+      return 1;
+    end
+    if (is_chan) begin
+      return rx_seen > beat.need_other &&
+          monitor_cycle + 1 >= rx_taken_at[beat.need_other] + beat.need_delay;
+    end
+    return chan_seen > beat.need_other &&
+        monitor_cycle + 1 >= chan_taken_at[beat.need_other] + beat.need_delay;
+  endfunction
+
   function automatic int jitter(input int percent);
     int extra;
     extra = 0;
@@ -700,7 +769,7 @@ module tb_input_buf;
         s_axis_chan_tvalid <= 1'b0;
         if (chan_sent < chan_beats.size()) begin
           // A late packet start counts its gap from the acceptance of its job
-          if (chan_wait < 0 && jobs_accepted > chan_beats[chan_sent].after_job) begin
+          if (chan_wait < 0 && may_offer(1, chan_beats[chan_sent])) begin
             chan_wait = chan_beats[chan_sent].gap + jitter(chan_valid_percent);
           end
           if (chan_wait == 0) begin
@@ -729,7 +798,7 @@ module tb_input_buf;
         s_axis_rx_tvalid <= 1'b0;
         if (rx_sent < rx_beats.size()) begin
           // A late packet start counts its gap from the acceptance of its job
-          if (rx_wait < 0 && jobs_accepted > rx_beats[rx_sent].after_job) begin
+          if (rx_wait < 0 && may_offer(0, rx_beats[rx_sent])) begin
             rx_wait = rx_beats[rx_sent].gap + jitter(rx_valid_percent);
           end
           if (rx_wait == 0) begin
@@ -741,6 +810,70 @@ module tb_input_buf;
             rx_wait--;
           end
         end
+      end
+    end
+  end
+
+  // Handshake monitor, at the falling edge so that the drivers read its counts
+  // without a race
+  task automatic monitor_stream(input bit is_chan);
+    beat_s beat;
+    int index;
+    longint expected;
+    index = is_chan ? chan_seen : rx_seen;
+    if (index >= stream_size(is_chan)) begin
+      return;
+    end
+    beat = get_beat(is_chan, index);
+    if (!(is_chan ? s_axis_chan_tready : s_axis_rx_tready)) begin
+      if (beat.no_stall) begin
+        $error("tb_input_buf: %s beat %0d offered within the lead and not taken",
+               is_chan ? "channel" : "sample", index);
+        errors++;
+      end
+      return;
+    end
+    if (beat.take_after >= 0) begin
+      if ((is_chan ? rx_seen : chan_seen) <= beat.take_after) begin
+        expected = -1;
+      end else begin
+        expected = (is_chan ? rx_taken_at[beat.take_after] : chan_taken_at[beat.take_after]) +
+            beat.take_delay;
+        if (index > 0) begin
+          longint previous;
+          previous = is_chan ? chan_taken_at[index-1] : rx_taken_at[index-1];
+          if (previous + 1 > expected) begin
+            expected = previous + 1;
+          end
+        end
+      end
+      if (monitor_cycle != expected) begin
+        $error("tb_input_buf: %s beat %0d taken in cycle %0d, expected %0d",
+               is_chan ? "channel" : "sample", index, monitor_cycle, expected);
+        errors++;
+      end
+    end
+    if (beat.need_other >= 0 && monitor_cycle == beat.need_delay +
+            (is_chan ? rx_taken_at[beat.need_other] : chan_taken_at[beat.need_other])) begin
+      bound_waits++;
+    end
+    if (is_chan) begin
+      chan_taken_at[index] = monitor_cycle;
+      chan_seen++;
+    end else begin
+      rx_taken_at[index] = monitor_cycle;
+      rx_seen++;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    monitor_cycle++;
+    if (rst_n && drivers_on) begin
+      if (s_axis_chan_tvalid) begin
+        monitor_stream(1);
+      end
+      if (s_axis_rx_tvalid) begin
+        monitor_stream(0);
       end
     end
   end
@@ -896,9 +1029,14 @@ module tb_input_buf;
     expect_rx.delete();
     expect_done.delete();
     chan_sent = 0;
-    rx_sent = 0;
+    rx_sent   = 0;
     chan_wait = -1;
-    rx_wait = -1;
+    rx_wait   = -1;
+    chan_seen = 0;
+    rx_seen   = 0;
+    chan_taken_at.delete();
+    rx_taken_at.delete();
+    bound_waits = 0;
     model_chan_cursor = 0;
     model_rx_cursor = 0;
     job_next = 0;
@@ -909,8 +1047,13 @@ module tb_input_buf;
   endtask
 
   task automatic run_phase(input string name);
-    int guard;
     build_phase();
+    play_phase(name);
+  endtask
+
+  // Model and play packets that are already built
+  task automatic play_phase(input string name);
+    int guard;
     model_phase();
     drivers_on = 1;
     guard = 0;
@@ -940,6 +1083,215 @@ module tb_input_buf;
     rst_n <= 1'b1;
   endtask
 
+  // Channel lead
+
+  // Append both packets of job j and say where they start
+  task automatic append_job(input int j, output int chan_start, output int rx_start);
+    chan_start = chan_beats.size();
+    append_packet(1, jobs[j], jobs[j].chan_mutation, jobs[j].chan_at, j);
+    rx_start = rx_beats.size();
+    append_packet(0, jobs[j], jobs[j].rx_mutation, jobs[j].rx_at, j);
+  endtask
+
+  function automatic int chan_total(input job_s job);
+    return job.symbols * job.prbs * BEATS_PER_PRB;
+  endfunction
+
+  function automatic int rx_total(input job_s job);
+    return job.symbols * job.prbs * GROUPS_PER_PRB * GROUP_RES;
+  endfunction
+
+  // One sender that sends each PRB's channel beats, then that PRB's samples
+  task automatic build_prb_serial();
+    int previous_rx;
+    previous_rx = -1;
+    for (int j = 0; j < jobs.size(); j++) begin
+      int chan_start;
+      int rx_start;
+      append_job(j, chan_start, rx_start);
+      for (int p = 0; p < jobs[j].symbols * jobs[j].prbs; p++) begin
+        int rx_first;
+        int chan_first;
+        rx_first = rx_start + p * GROUPS_PER_PRB * GROUP_RES;
+        chan_first = chan_start + p * BEATS_PER_PRB;
+        rx_beats[rx_first].need_other = chan_first + BEATS_PER_PRB - 1;
+        rx_beats[rx_first].need_delay = 1;
+        if (chan_first > 0) begin
+          chan_beats[chan_first].need_other = (p > 0) ? rx_first - 1 : previous_rx;
+          chan_beats[chan_first].need_delay = 1;
+        end
+      end
+      // The start beats wait for the job, the second beats for the previous job's end
+      for (int i = chan_start + 2; i < chan_beats.size(); i++) begin
+        chan_beats[i].no_stall = 1;
+      end
+      for (int i = rx_start + 2; i < rx_beats.size(); i++) begin
+        rx_beats[i].no_stall = 1;
+      end
+      previous_rx = rx_beats.size() - 1;
+    end
+  endtask
+
+  // A channel sender exactly at the lead: each beat is offered as soon as the
+  // samples it needs have counted, and must be taken at once. The samples come
+  // slowly, so the lead is reached again and again.
+  task automatic build_at_lead(input int j);
+    int chan_start;
+    int rx_start;
+    append_job(j, chan_start, rx_start);
+    chan_beats[chan_start].after_job = j;
+    rx_beats[rx_start].after_job = j;
+    for (int n = 1; n <= chan_total(jobs[j]); n++) begin
+      int samples;
+      samples = samples_for_beat(n);
+      if (samples > 0) begin
+        chan_beats[chan_start+n-1].need_other = rx_start + samples - 1;
+        chan_beats[chan_start+n-1].need_delay = SAMPLE_LEAD_DELAY;
+      end
+      chan_beats[chan_start+n-1].no_stall = (n > 1);
+    end
+    for (int i = 1; i < rx_total(jobs[j]); i++) begin
+      rx_beats[rx_start+i].gap = $urandom % 7;
+      rx_beats[rx_start+i].no_stall = 1;
+    end
+  endtask
+
+  // A channel sender that always offers the next beat: up to the lead every
+  // beat is taken at once, and every later beat is taken exactly when the
+  // samples it needs have counted, or a cycle after the beat before it
+  task automatic build_past_lead(input int j);
+    int chan_start;
+    int rx_start;
+    append_job(j, chan_start, rx_start);
+    chan_beats[chan_start].after_job = j;
+    for (int n = 2; n <= chan_total(jobs[j]); n++) begin
+      if (n <= CHAN_LEAD_START) begin
+        chan_beats[chan_start+n-1].no_stall = 1;
+      end else begin
+        chan_beats[chan_start+n-1].take_after = rx_start + samples_for_beat(n) - 1;
+        chan_beats[chan_start+n-1].take_delay = SAMPLE_LEAD_DELAY;
+      end
+    end
+    // The samples start well after the channel reached its lead
+    rx_beats[rx_start].need_other = chan_start + CHAN_LEAD_START - 1;
+    rx_beats[rx_start].need_delay = 200;
+    for (int i = 1; i < rx_total(jobs[j]); i++) begin
+      rx_beats[rx_start+i].gap = 8;
+    end
+  endtask
+
+  // Abort with the channel a packet ahead (job A's channel packet taken, job B's
+  // start beat parked), then a restart in which the stale packets of A and B
+  // arrive late and must be dropped. In variant 1 A's y packet has started and
+  // is drained during the flush.
+  task automatic abort_lead(input int variant);
+    int chan_start[2];
+    int rx_start  [2];
+    int guard;
+    clear_phase();
+    chan_valid_percent = 100;
+    rx_valid_percent   = 100;
+    qr_ready_percent   = 100;
+    rot_ready_percent  = 100;
+    for (int j = 0; j < 2; j++) begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = 1;
+      job.prbs = 2 - j;
+      jobs.push_back(job);
+    end
+    for (int j = 0; j < 2; j++) begin
+      chan_start[j] = chan_beats.size();
+      append_packet(1, jobs[j], MUT_NONE, 0, j);
+    end
+    for (int j = 0; j < 2; j++) begin
+      rx_start[j] = rx_beats.size();
+      append_packet(0, jobs[j], MUT_NONE, 0, j);
+    end
+    // Late y packets: offered once the first job after the restart is accepted
+    rx_beats[rx_start[1]].after_job = 1;
+    if (variant == 0) begin
+      rx_beats[rx_start[0]].after_job = 1;
+    end else begin
+      rx_beats[rx_start[0]+6].gap = 150;
+    end
+    model_phase();
+    drivers_on = 1;
+    guard = 0;
+    while (chan_seen < chan_total(
+        jobs[0]
+    ) + 1 || rx_seen < ((variant == 0) ? 0 : 6)) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 5000) begin
+        $fatal(1, "tb_input_buf: abort with lead never reached its start point");
+      end
+    end
+    repeat (5) @(posedge clk);
+    if (dut.chan_level == '0) begin
+      $error("tb_input_buf: abort with lead found the channel FIFO empty");
+      errors++;
+    end
+    flush_and_restart();
+    $display("tb_input_buf: abort with lead %0d passed at cycle %0d", variant, cycle);
+  endtask
+
+  // Flush now, queue fresh jobs whose packets follow the old ones, and check
+  // that the fresh jobs take only their own packets
+  task automatic flush_and_restart();
+    int old_jobs;
+    int guard;
+    jp_flush <= 1'b1;
+    flushing = 1;
+    @(posedge clk);
+    expect_groups.delete();
+    expect_rx.delete();
+    expect_done.delete();
+    old_jobs = jobs.size();
+    job_next = 1 << 30;
+    for (int j = 0; j < 3; j++) begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+    end
+    for (int j = old_jobs; j < jobs.size(); j++) begin
+      append_packet(1, jobs[j], MUT_NONE, 0, j);
+      append_packet(0, jobs[j], MUT_NONE, 0, j);
+    end
+    guard = 0;
+    repeat (3) @(posedge clk);
+    while (!inbuf_idle) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 50000) begin
+        $fatal(1, "tb_input_buf: flush never went idle");
+      end
+    end
+    if (dut.chan_level != '0) begin
+      $error("tb_input_buf: idle with words in the channel FIFO");
+      errors++;
+    end
+    jp_flush <= 1'b0;
+    @(posedge clk);
+    flushing = 0;
+    model_chan_cursor = 0;
+    model_rx_cursor = 0;
+    for (int j = old_jobs; j < jobs.size(); j++) begin
+      model_job(j);
+    end
+    jobs_done = old_jobs;
+    job_next = old_jobs;
+    guard = 0;
+    while (jobs_done < jobs.size() || expect_groups.size() != 0 || expect_rx.size() != 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > PHASE_GUARD) begin
+        $fatal(1, "tb_input_buf: jobs after flush stuck");
+      end
+    end
+  endtask
+
   // Random mutation mix
   function automatic int pick_mutation();
     int roll;
@@ -956,6 +1308,7 @@ module tb_input_buf;
     end
     void'($urandom(seed));
     errors = 0;
+    monitor_cycle = 0;
     jp_cfg = '0;
     jp_flush = 1'b0;
     jp_inbuf_slot = '0;
@@ -1136,7 +1489,10 @@ module tb_input_buf;
     timeout_value = 40;
     regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
     // (kind 0 and 1), nor one whose other stream keeps delivering (kind 2), nor
-    // a slow sender whose gaps are each shorter than the time-out (kind 3)
+    // a slow sender whose gaps are each shorter than the time-out (kind 3).
+    // In kind 0 the channel pauses at the first beat past its lead while the
+    // stalled rotation holds the samples back, and in kind 1 the samples pause
+    // at the first beat past the y FIFO.
     for (int kind = 0; kind < 4; kind++) begin
       job_s job;
       clear_phase();
@@ -1148,15 +1504,15 @@ module tb_input_buf;
           (kind == 3) ? MUT_SLOW : (kind != 1) ? MUT_PAUSE : MUT_NONE,
           (kind == 1) ? MUT_PAUSE : MUT_NONE
       );
-      job.symbols = (kind == 0 || kind == 3) ? 1 : 2;
-      job.prbs = (kind == 0 || kind == 3) ? 1 : 12;
-      job.chan_at = (kind == 0) ? 9 : 1;
-      job.rx_at = 257;
+      job.symbols = (kind == 3) ? 1 : 2;
+      job.prbs = (kind == 3) ? 1 : 12;
+      job.chan_at = (kind == 0) ? chan_lead_limit(Y_FIFO_SAMPLES) : 1;
+      job.rx_at = SAMPLES_HELD;
       job.gap = (kind == 3) ? 30 : (kind == 2) ? 150 : 400;
       job.exact_code = STATUS_OK;
       jobs.push_back(job);
-      qr_stall  = (kind == 0);
-      rot_stall = (kind == 1);
+      qr_stall  = 0;
+      rot_stall = (kind <= 1);
       fork
         run_phase("paused sender");
         begin
@@ -1201,6 +1557,156 @@ module tb_input_buf;
     run_phase("time-out zero");
     timeout_value = 2000;
     regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
+
+    // A sender that sends every PRB's channel beats before that PRB's samples
+    clear_phase();
+    chan_valid_percent = 100;
+    rx_valid_percent   = 100;
+    qr_ready_percent   = 100;
+    rot_ready_percent  = 100;
+    for (int j = 0; j < 4; j++) begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = 1 + j % 2;
+      job.prbs = 3 + j;
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+    end
+    build_prb_serial();
+    play_phase("channel first per PRB");
+
+    // A channel sender exactly at its lead over slow samples
+    clear_phase();
+    begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = 2;
+      job.prbs = 8;
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+    end
+    build_at_lead(0);
+    play_phase("at the channel lead");
+    if (bound_waits < 20) begin
+      $error("tb_input_buf: the channel lead was reached only %0d times", bound_waits);
+      errors++;
+    end
+
+    // A channel sender that always runs one beat past its lead. The lead bounds
+    // only the job's own beats, so the next packet's start beat is taken in the
+    // cycle after the job's final beat.
+    clear_phase();
+    for (int j = 0; j < 2; j++) begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = 1;
+      job.prbs = (j == 0) ? 6 : 1;
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+    end
+    build_past_lead(0);
+    begin
+      int chan_start;
+      int rx_start;
+      append_job(1, chan_start, rx_start);
+      chan_beats[chan_start].take_after = chan_beats[chan_start-1].take_after;
+      chan_beats[chan_start].take_delay = SAMPLE_LEAD_DELAY;
+    end
+    play_phase("past the channel lead");
+
+    // The samples lead by the y FIFO and one beat in the intake: with the
+    // rotation stalled and no channel beat yet, exactly that many are taken
+    clear_phase();
+    begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = 2;
+      job.prbs = 12;
+      job.lead = 500;
+      job.lead_chan = 0;
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+    end
+    rot_stall = 1;
+    fork
+      run_phase("sample lead");
+      begin
+        repeat (450) @(posedge clk);
+        if (rx_seen != SAMPLES_HELD) begin
+          $error("tb_input_buf: %0d samples taken with the rotation stalled, expected %0d",
+                 rx_seen, SAMPLES_HELD);
+          errors++;
+        end
+        rot_stall = 0;
+      end
+    join
+
+    // A sender that waits for the whole channel packet before its samples: the
+    // channel stalls at its lead, the samples time out, the rest of the channel
+    // packet is drained and the late y packet is dropped as stale by the next job
+    timeout_value = 300;
+    regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
+    clear_phase();
+    begin
+      job_s job;
+      int   chan_start;
+      int   rx_start;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = 2;
+      job.prbs = 6;
+      job.exact_code = STATUS_INPUT_TIMEOUT;
+      jobs.push_back(job);
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = 1;
+      job.prbs = 2;
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+      append_job(0, chan_start, rx_start);
+      rx_beats[rx_start].need_other  = chan_start + chan_total(jobs[0]) - 1;
+      rx_beats[rx_start].need_delay  = 1;
+      rx_beats[rx_start].timeout_gap = 1;
+      append_job(1, chan_start, rx_start);
+      play_phase("channel packet first");
+      if (chan_taken_at[CHAN_LEAD_START] - chan_taken_at[CHAN_LEAD_START-1] < timeout_value ||
+          chan_taken_at[CHAN_LEAD_START] - chan_taken_at[CHAN_LEAD_START-1] > timeout_value + 4) begin
+        $error("tb_input_buf: channel beat after the lead taken %0d cycles after the one before",
+               chan_taken_at[CHAN_LEAD_START] - chan_taken_at[CHAN_LEAD_START-1]);
+        errors++;
+      end
+    end
+
+    // R4-4 after a time-out: job A's channel packet is in and B's start beat is
+    // parked, A's samples never come and it times out, and A's y packet arrives
+    // once B has started and must be dropped as stale
+    clear_phase();
+    for (int j = 0; j < 3; j++) begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = 1;
+      job.prbs = (j == 0) ? 2 : 1;
+      job.exact_code = (j == 0) ? STATUS_INPUT_TIMEOUT : STATUS_OK;
+      jobs.push_back(job);
+    end
+    begin
+      int rx_start;
+      for (int j = 0; j < 3; j++) begin
+        append_packet(1, jobs[j], MUT_NONE, 0, j);
+      end
+      rx_start = rx_beats.size();
+      for (int j = 0; j < 3; j++) begin
+        append_packet(0, jobs[j], MUT_NONE, 0, j);
+      end
+      rx_beats[rx_start].after_job   = 1;
+      rx_beats[rx_start].timeout_gap = 1;
+    end
+    play_phase("lead time-out stale");
+    timeout_value = 2000;
+    regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
+
+    // R4-4 with an abort, before and after A's y packet has started
+    for (int variant = 0; variant < 2; variant++) begin
+      abort_lead(variant);
+    end
 
     // Flush in the middle of packets. The next jobs' packets are queued at once,
     // so a drained packet that lacks its TLAST must stop at their start bit.
@@ -1287,6 +1793,63 @@ module tb_input_buf;
       end
       jobs.push_back(new_job(MUT_NONE, MUT_NONE));
       run_phase("after reset");
+    end
+
+    // Reset with words in the channel FIFO, and beats of new jobs on both
+    // streams from the first cycle after the reset
+    for (int round = 0; round < 2; round++) begin
+      int guard;
+      clear_phase();
+      chan_valid_percent = 100;
+      rx_valid_percent   = 100;
+      qr_ready_percent   = 100;
+      rot_ready_percent  = 100;
+      begin
+        job_s job;
+        job = new_job(MUT_NONE, MUT_NONE);
+        job.symbols = 1;
+        job.prbs = 6;
+        job.lead = 400;
+        job.lead_chan = 1;
+        jobs.push_back(job);
+      end
+      build_phase();
+      model_phase();
+      drivers_on = 1;
+      guard = 0;
+      while (dut.chan_level < 8 + 8 * round) begin
+        @(posedge clk);
+        guard++;
+        if (guard > 5000) begin
+          $fatal(1, "tb_input_buf: channel FIFO never filled before the reset");
+        end
+      end
+      drivers_on = 0;
+      rst_n <= 1'b0;
+      repeat (2 + round) @(posedge clk);
+      clear_phase();
+      for (int j = 0; j < 3; j++) begin
+        job_s job;
+        job = new_job(MUT_NONE, MUT_NONE);
+        job.lead = (j == 0) ? 0 : 60;
+        job.lead_chan = 1;
+        job.exact_code = STATUS_OK;
+        jobs.push_back(job);
+      end
+      build_phase();
+      chan_beats[0].gap = 0;
+      rx_beats[0].gap   = 0;
+      rst_n <= 1'b1;
+      #1;
+      s_axis_chan_tvalid <= 1'b1;
+      s_axis_chan_tdata  <= chan_beats[0].data;
+      s_axis_chan_tlast  <= chan_beats[0].last;
+      s_axis_chan_tuser  <= chan_beats[0].user[CHAN_TUSER_W-1:0];
+      s_axis_rx_tvalid   <= 1'b1;
+      s_axis_rx_tdata    <= rx_beats[0].data;
+      s_axis_rx_tlast    <= rx_beats[0].last;
+      s_axis_rx_tuser    <= rx_beats[0].user;
+      play_phase("reset with channel lead");
     end
 
     $display("tb_input_buf: codes seen OK %0d LENGTH %0d FRAMING %0d TIMEOUT %0d", code_seen[0],

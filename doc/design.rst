@@ -26,6 +26,7 @@ dsd_engine        engine                  node pipeline, stage 1 and stage 2, fo
 dsd_llr           LLR unit                result arbitration, scaling, saturation
 dsd_rob           reorder buffer          128 tags, in-order release, abort flush
 dsd_packer        output packer           16-LLR beats, TKEEP, TUSER, TLAST, job counts
+dsd_health        health counters         event taps, saturating counters, counter window
 ================= ======================= ==================================================
 
 Wrappers: ``dsd_fifo``, ``dsd_ram_1rw``, ``dsd_ram_1r1w``, ``dsd_reset_sync``.

@@ -143,7 +143,7 @@ Offset      Name              Access Fields
 0x028       INPUT_TIMEOUT     RW     [23:0] input time-out in cycles. Reset value 0x01_0000.
                                      Zero is taken as 2^24.
 0x02C       COUNTER_CTRL      RW     [0] CLEAR: write 1 to clear every health counter.
-0x100-0x17F COUNTERS          RO     Health counters, reserved until the counter unit is built.
+0x100-0x17F COUNTERS          RO     Health counters, see `Health counters`_.
 =========== ================= ====== ========================================================
 
 RING_BASE, RING_SIZE, ILL_COND and INPUT_TIMEOUT may only be changed while
@@ -396,6 +396,89 @@ still runs to the end of its packet, but it leaves without a status write, a
 RING_HEAD move or an interrupt. After the restart it is fetched again, so its
 input packets must be sent again.
 
+Health counters
+---------------
+
+The block counts events of its data path and of its jobs in read-only
+registers. Each counter is an unsigned register of HEALTH_COUNT_W bits (a
+parameter of ``dsd_top`` from 1 to 32, 32 by default) and reads zero-extended
+to 32 bits. A counter stops at 2^HEALTH_COUNT_W - 1 and holds that value, so it
+never wraps. Writing 1 to COUNTER_CTRL.CLEAR clears every counter, and a reset
+clears them too. A read returns one counter as one coherent 32-bit value.
+
+================ ==================== =================================================
+Offset           Name                 Counts
+================ ==================== =================================================
+0x100            S1_CAP_HITS          Engine results with ``s1_cap_hit`` set.
+0x104            S2_CAP_HITS          Engine results with ``s2_cap_hit`` set.
+0x108            PRUNES               Abandoned counter paths, the sum of the results'
+                                      prune counts.
+0x10C            COUNTER_BEAT_ML      Engine results with ``counter_beat_ml`` set.
+0x110            LLR_SATURATIONS      LLR magnitudes cut to 127 by the LLR unit.
+0x114            ILL_COND_GROUPS      Groups that leave the QR unit with ERASE_ILL_COND
+                                      set.
+0x118            NUMERIC_ERASED_RES   REs that the LLR unit takes as erasures with
+                                      ERASE_NUMERIC set.
+0x11C            SIGMA0_PRBS          PRB headers with σ² = 0 taken into a job.
+0x120            SATURATED_PRBS       PRB headers with the saturation flag set taken
+                                      into a job.
+0x124            ERASED_RES           REs released to the packer as erasures, those of
+                                      an abort included.
+0x128            DETECTED_RES         Engine results, one per RE that was searched.
+0x12C            NODE_VISITS          Node visits, the sum of the results' visit counts.
+0x130 + 4c       JOBS_BY_CODE[c]      Jobs completed with status code c, for c = 0 (OK)
+                                      to 6 (ABORTED).
+0x14C + 4(4i+m)  VOTES[i][m]          Votes of interferer i (0 or 1) for modulation m
+                                      (0 QPSK to 3 256-QAM).
+0x16C            RERUNS               Parked REs re-run with stage 1.
+0x170            RESUMES              Parked REs resumed in stage 2.
+0x174            DROPPED_LEVELS       Interferer levels dropped by the ill-conditioning
+                                      test.
+0x178, 0x17C     reserved             Read as zero.
+================ ==================== =================================================
+
+VOTES, RERUNS, RESUMES and DROPPED_LEVELS belong to interference mode. They
+exist as registers but read 0 until that mode is built.
+
+Engine results and their flags, prunes and visits (the fields of the detection
+chapter's engine result) count when the LLR unit takes the result from an
+engine, and NUMERIC_ERASED_RES counts when the LLR unit takes the erasure from
+the dispatcher. While an abort flushes the LLR unit, it takes and drops what it
+is offered, and those records are not counted. LLR_SATURATIONS counts the
+magnitudes cut to 127 in every RE that the LLR unit hands to the reorder
+buffer.
+
+A PRB header is counted once, when the first group of its PRB (subcarriers 0
+to 3) leaves the input buffer carrying that header's σ² and saturation flag.
+Filler groups for missing input carry neither, so a PRB whose first group is a
+filler is not counted, even when its header beat arrived (for example in a
+channel packet that ends right after a header). Headers of rejected jobs and of
+stale or drained packets make no group and are never counted, and neither is a
+group that an abort discards inside the input buffer. As an example, a
+complete job of two symbols of ten PRBs in which every header of the second
+symbol has σ² = 0 adds 10 to SIGMA0_PRBS and 120 to ERASED_RES.
+
+A job counts in JOBS_BY_CODE when its status write is acknowledged with OKAY
+(or EXOKAY), under the code of that status. BUS_ERROR (c = 2) counts every
+failed status write and every failed descriptor fetch, once per descriptor
+however many of its beats carry an error. A fetch whose data was discarded (the
+ring halted or an abort started while it was in flight) is not counted, and
+neither is a job that leaves without a status write after a failed one.
+
+Outside aborts every RE of an LLR packet counts exactly once, in DETECTED_RES
+or in ERASED_RES, and ERASED_RES grows by the ERASED_RES of the job's status.
+An RE whose result the LLR unit took before an abort and which the abort then
+flushes counts in both.
+
+Every event reaches its counter two cycles after its handshake, so a read
+whose address is accepted two or more cycles after the handshake includes it.
+The clear takes effect with the write of COUNTER_CTRL, in the cycle in which
+the later of its address and data is accepted. Every event whose handshake
+comes in that cycle or earlier is cleared or dropped, and every event after it
+is counted. A read whose address is accepted in the cycle after the write
+already returns 0, and a read in the write's own cycle returns the old value.
+In the first cycle after a reset every counter reads 0.
+
 Requests that meet
 ------------------
 
@@ -410,7 +493,8 @@ CTRL.ABORT = 1 during an abort                   Ignored.
 IRQ_STATUS write of 1 in the cycle an event sets The bit stays set.
 the same bit
 COUNTER_CTRL.CLEAR in the cycle a counter        The counter reads 0 afterwards; that event is
-increments                                       not counted.
+increments                                       not counted. Events from the next cycle on
+                                                 are counted, see `Health counters`_.
 CTRL.ABORT in the cycle a job's status write     That job completes with its own code; the
 is acknowledged                                  others are aborted.
 RING_TAIL written during a fetch                 See `Descriptor ring`_.

@@ -30,4 +30,5 @@ rtl/dsd_engine.sv
 rtl/dsd_llr.sv
 rtl/dsd_rob.sv
 rtl/dsd_packer.sv
+rtl/dsd_health.sv
 rtl/dsd_top.sv

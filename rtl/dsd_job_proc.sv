@@ -81,7 +81,10 @@ module dsd_job_proc
     /* verilator lint_off UNUSEDSIGNAL */
     input  out_done_t                 pack_jp_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      units_jp_idle
+    input  logic                      units_jp_idle,
+
+    // Health counters
+    output logic jp_health_fetch_error
 );
 
   localparam int RING_BASE_W = AXI_ADDR_W - 6;
@@ -186,6 +189,9 @@ module dsd_job_proc
       .fetch_job_cfg     (fetch_job_cfg),
       .fetch_bus_error   (fetch_bus_error)
   );
+
+  // Failed fetches for the health counters
+  assign jp_health_fetch_error = fetch_bus_error;
 
   // Table occupancy
   always_comb begin

@@ -5,6 +5,8 @@
 // chosen record is registered, every magnitude is multiplied by the job's LLR
 // scale and rounded, and the products are cut to 7 bits and signed by the
 // stage-1 label. Erasures pass through the same stages and leave as zeros.
+// The health counters get the statistics of every engine result taken and the
+// saturation count of every RE that leaves, each one cycle after its handshake.
 module dsd_llr
   import dsd_pkg::*;
 #(
@@ -25,7 +27,12 @@ module dsd_llr
     output logic                       llr_rob_valid,
     input  logic                       rob_llr_ready,
     output llr_out_t                   llr_rob_result,
-    output logic                       llr_idle
+    output logic                       llr_idle,
+
+    // Health counter events
+    output logic                                   llr_health_result_valid,
+    output result_stats_t                          llr_health_result,
+    output logic          [$clog2(LLRS_MAX+1)-1:0] llr_health_saturations
 );
 
   // The erasure input is the last requester
@@ -56,39 +63,36 @@ module dsd_llr
     logic [MAX_LAYERS-1:0][BITS_MAX-1:0][PRODUCT_W-1:0] rounded;
   } product_t;
 
-  logic                                     active_q;
+  logic                                          active_q;
 
   // Arbitration
-  logic     [ REQUESTERS-1:0]               request;
-  logic     [ REQUESTERS-1:0]               grant;
-  logic     [ REQUESTERS-1:0]               grant_mask_q;
-  logic                                     accept;
-  pick_t                                    pick;
+  logic          [ REQUESTERS-1:0]               request;
+  logic          [ REQUESTERS-1:0]               grant;
+  logic          [ REQUESTERS-1:0]               grant_mask_q;
+  logic                                          accept;
+  pick_t                                         pick;
 
   // Pipeline
-  logic                                     valid_p0;
-  logic                                     free_p0;
-  pick_t                                    pick_p0;
-  logic     [LLR_SCALE_W-1:0]               scale_p0;
-  logic                                     valid_p1;
-  logic                                     free_p1;
-  logic                                     load_p1;
-  product_t                                 product_p0;
-  product_t                                 product_p1;
-  logic                                     valid_p2;
-  logic                                     free_p2;
-  logic                                     load_p2;
-  llr_out_t                                 out_p1;
-  logic     [ MAX_LAYERS-1:0][BITS_MAX-1:0] saturated_p1;
-  llr_out_t                                 out_p2;
-  logic     [ MAX_LAYERS-1:0][BITS_MAX-1:0] saturated_p2;
-  logic                                     out_accept;
+  logic                                          valid_p0;
+  logic                                          free_p0;
+  pick_t                                         pick_p0;
+  logic          [LLR_SCALE_W-1:0]               scale_p0;
+  logic                                          valid_p1;
+  logic                                          free_p1;
+  logic                                          load_p1;
+  product_t                                      product_p0;
+  product_t                                      product_p1;
+  logic                                          valid_p2;
+  logic                                          free_p2;
+  logic                                          load_p2;
+  llr_out_t                                      out_p1;
+  logic          [ MAX_LAYERS-1:0][BITS_MAX-1:0] saturated_p1;
+  llr_out_t                                      out_p2;
+  logic          [ MAX_LAYERS-1:0][BITS_MAX-1:0] saturated_p2;
+  logic                                          out_accept;
 
-  // Saturation event, read by the health counters only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                     llr_saturation_valid_p3;
-  logic     [SAT_COUNT_W-1:0]               llr_saturations_p3;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Health events
+  result_stats_t                                 pick_stats;
 
   function automatic logic [REQUESTERS-1:0] round_robin_pick(input logic [REQUESTERS-1:0] requests,
                                                              input logic [REQUESTERS-1:0] mask);
@@ -279,18 +283,33 @@ module dsd_llr
   assign llr_rob_result = out_p2;
   assign llr_idle       = !valid_p0 & !valid_p1 & !valid_p2;
 
-  // Saturations per RE as it leaves
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      llr_saturation_valid_p3 <= 1'b0;
-    end else begin
-      llr_saturation_valid_p3 <= out_accept;
+  // Health events
+  // Results that a flush takes are dropped and not reported, so at most one
+  // result a cycle reaches the counters.
+  always_comb begin
+    pick_stats = '0;
+    for (int i = 0; i < NUM_ENGINES; i++) begin
+      if (grant[i]) begin
+        pick_stats.s1_cap_hit = pick_stats.s1_cap_hit | eng_llr_result[i].s1_cap_hit;
+        pick_stats.s2_cap_hit = pick_stats.s2_cap_hit | eng_llr_result[i].s2_cap_hit;
+        pick_stats.counter_beat_ml = pick_stats.counter_beat_ml | eng_llr_result[i].counter_beat_ml;
+        pick_stats.prunes = pick_stats.prunes | eng_llr_result[i].prunes;
+        pick_stats.visits = pick_stats.visits | eng_llr_result[i].visits;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (out_accept) begin
-      llr_saturations_p3 <= count_ones(saturated_p2);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_health_result_valid <= 1'b0;
+      llr_health_result       <= '0;
+      llr_health_saturations  <= '0;
+    end else begin
+      llr_health_result_valid <= accept & ~grant[ERASE_REQUEST];
+      if (accept) begin
+        llr_health_result <= pick_stats;
+      end
+      llr_health_saturations <= out_accept ? count_ones(saturated_p2) : '0;
     end
   end
 

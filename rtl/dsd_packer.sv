@@ -33,6 +33,9 @@ module dsd_packer
   localparam logic [COUNT_W-1:0] BEAT_COUNT = COUNT_W'(AXIS_BYTES);
   localparam logic [COUNT_W-1:0] QUEUE_COUNT = COUNT_W'(QUEUE_BYTES);
   localparam int OUT_DEPTH = 2;
+  localparam int PAIR_W = 2 * LLR_W;
+  localparam int RE_PAIRS = RE_BYTES / 2;
+  localparam int PAIR_INDEX_W = $clog2(RE_PAIRS + 1);
 
   typedef struct packed {
     out_done_t done;
@@ -45,9 +48,8 @@ module dsd_packer
   logic ready_q;
 
   // Compaction of the incoming RE
-  logic [MAX_LAYERS-1:0][3:0] layer_width;
-  logic [COUNT_W-1:0] layer_offset[MAX_LAYERS+1];
-  logic [RE_W-1:0] layer_lane[MAX_LAYERS];
+  logic [MAX_LAYERS-1:0][2:0] layer_pairs;
+  logic [PAIR_INDEX_W-1:0] layer_start[MAX_LAYERS+1];
   logic [RE_W-1:0] compact_bytes;
   logic [COUNT_W-1:0] compact_count;
 
@@ -107,36 +109,34 @@ module dsd_packer
   end
 
   // Compaction
-  // Layer l starts right after the LLRs of the layers below it; bytes above
-  // the count stay zero, which the queue relies on.
-  assign layer_offset[0] = '0;
+  // Layers carry even LLR counts, so pairs are placed by comparing each layer's
+  // start with the pair index instead of shifting whole lanes, which keeps the
+  // port-to-stage path short. Bytes above the count stay zero for the queue.
+  assign layer_start[0] = '0;
 
   for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_layer
     localparam logic [2:0] LAYER_INDEX = 3'(layer);
-    logic in_use;
-
-    assign in_use = (LAYER_INDEX < rob_pack_release.nt);
-    assign layer_width[layer] = in_use ? mod_bits(rob_pack_release.layer_mod[layer]) : '0;
-    assign layer_offset[layer+1] = layer_offset[layer] + COUNT_W'(layer_width[layer]);
-
-    always_comb begin
-      layer_lane[layer] = '0;
-      for (int index = 0; index < BITS_MAX; index++) begin
-        if (4'($unsigned(index)) < layer_width[layer] && !rob_pack_release.erase) begin
-          layer_lane[layer][index*LLR_W+:LLR_W] = rob_pack_release.llr[layer][index];
-        end
-      end
-    end
+    assign layer_pairs[layer] = (LAYER_INDEX < rob_pack_release.nt) ?
+                                3'(rob_pack_release.layer_mod[layer]) + 3'd1 : '0;
+    assign layer_start[layer+1] = layer_start[layer] + PAIR_INDEX_W'(layer_pairs[layer]);
   end
 
   always_comb begin
     compact_bytes = '0;
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-      compact_bytes = compact_bytes | (layer_lane[layer] << {layer_offset[layer], 3'b000});
+      for (int index = 0; index < BITS_MAX / 2; index++) begin
+        for (int pair = index; pair < RE_PAIRS; pair++) begin
+          if (layer_start[layer] == PAIR_INDEX_W'(pair - index) &&
+              3'(index) < layer_pairs[layer] && !rob_pack_release.erase) begin
+            compact_bytes[pair*PAIR_W+:PAIR_W] = compact_bytes[pair*PAIR_W+:PAIR_W] |
+                                                 rob_pack_release.llr[layer][2*index+:2];
+          end
+        end
+      end
     end
   end
 
-  assign compact_count = layer_offset[MAX_LAYERS];
+  assign compact_count = {layer_start[MAX_LAYERS], 1'b0};
 
   // Input stage
   assign pack_rob_ready = ready_q & (~s1_valid | (push & chunk_final) | close_take);

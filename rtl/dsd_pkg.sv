@@ -351,4 +351,16 @@ package dsd_pkg;
     return 5'(2 << int'(mod));
   endfunction
 
+  // Health counters: words of the counter window, and the statistics of an
+  // engine result that the LLR unit takes
+  localparam int HEALTH_WORDS = 32;
+
+  typedef struct packed {
+    logic s1_cap_hit;
+    logic s2_cap_hit;
+    logic counter_beat_ml;
+    logic [CAP_W-1:0] prunes;
+    logic [CAP_W-1:0] visits;
+  } result_stats_t;
+
 endpackage

@@ -55,10 +55,16 @@ module dsd_regs
     input  logic    [     IRQ_W-1:0] jp_regs_irq_set,
     input  logic                     jp_regs_enable_clear,
 
+    // Health counters, already zero-extended
+    input logic [HEALTH_WORDS-1:0][AXIL_DATA_W-1:0] health_regs_counters,
+
     output logic irq
 );
 
   localparam int WORD_ADDR_W = AXIL_ADDR_W - 2;
+  localparam int COUNTER_INDEX_W = $clog2(HEALTH_WORDS);
+  localparam logic [WORD_ADDR_W-COUNTER_INDEX_W-1:0] COUNTER_WINDOW =
+      REG_COUNTER_BASE[AXIL_ADDR_W-1:COUNTER_INDEX_W+2];
   localparam int RING_BASE_W = AXI_ADDR_W - 6;
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
@@ -67,44 +73,47 @@ module dsd_regs
   localparam int CTRL_ABORT = 1;
 
   // Write channel state
-  logic                   aw_held;
-  logic [AXIL_ADDR_W-1:0] aw_addr_held;
-  logic                   w_held;
-  logic [AXIL_DATA_W-1:0] w_data_held;
-  logic [            3:0] w_strb_held;
-  logic                   aw_take;
-  logic                   w_take;
-  logic                   write_fire;
-  logic [WORD_ADDR_W-1:0] write_word;
-  logic [AXIL_DATA_W-1:0] write_data;
-  logic [            3:0] write_strb;
+  logic                       aw_held;
+  logic [    AXIL_ADDR_W-1:0] aw_addr_held;
+  logic                       w_held;
+  logic [    AXIL_DATA_W-1:0] w_data_held;
+  logic [                3:0] w_strb_held;
+  logic                       aw_take;
+  logic                       w_take;
+  logic                       write_fire;
+  logic [    WORD_ADDR_W-1:0] write_word;
+  logic [    AXIL_DATA_W-1:0] write_data;
+  logic [                3:0] write_strb;
 
   // Read channel state
-  logic                   ar_take;
-  logic [AXIL_DATA_W-1:0] read_value;
+  logic                       ar_take;
+  logic [    AXIL_DATA_W-1:0] read_value;
+  logic [    WORD_ADDR_W-1:0] read_word;
+  logic                       read_counter;
+  logic [COUNTER_INDEX_W-1:0] counter_index;
 
   // Register contents
-  logic                   ctrl_enable;
-  logic [      IRQ_W-1:0] irq_status;
-  logic [      IRQ_W-1:0] irq_enable;
-  logic [RING_BASE_W-1:0] ring_base;
-  logic [ RING_IDX_W-1:0] ring_size;
-  logic [ RING_IDX_W-1:0] ring_tail;
-  logic [ ILL_COND_W-1:0] ill_cond;
-  logic [  TIMEOUT_W-1:0] input_timeout;
+  logic                       ctrl_enable;
+  logic [          IRQ_W-1:0] irq_status;
+  logic [          IRQ_W-1:0] irq_enable;
+  logic [    RING_BASE_W-1:0] ring_base;
+  logic [     RING_IDX_W-1:0] ring_size;
+  logic [     RING_IDX_W-1:0] ring_tail;
+  logic [     ILL_COND_W-1:0] ill_cond;
+  logic [      TIMEOUT_W-1:0] input_timeout;
 
   // Register selects of the write in progress
-  logic                   write_ctrl;
-  logic                   write_irq_status;
-  logic                   write_irq_enable;
-  logic                   write_ring_base;
-  logic                   write_ring_size;
-  logic                   write_ring_tail;
-  logic                   write_ill_cond;
-  logic                   write_input_timeout;
-  logic                   write_counter_ctrl;
-  logic [AXIL_DATA_W-1:0] write_mask;
-  logic [AXIL_DATA_W-1:0] ring_base_word;
+  logic                       write_ctrl;
+  logic                       write_irq_status;
+  logic                       write_irq_enable;
+  logic                       write_ring_base;
+  logic                       write_ring_size;
+  logic                       write_ring_tail;
+  logic                       write_ill_cond;
+  logic                       write_input_timeout;
+  logic                       write_counter_ctrl;
+  logic [    AXIL_DATA_W-1:0] write_mask;
+  logic [    AXIL_DATA_W-1:0] ring_base_word;
 
   // Registers are whole words, so the byte offset within a word is ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -281,7 +290,12 @@ module dsd_regs
   assign regs_qr_ill_cond   = ill_cond;
   assign regs_inbuf_timeout = input_timeout;
 
-  // Read data; counters are not built and read as zero like unmapped offsets
+  // Counter window, aligned to its own size
+  assign read_word          = word_of(s_axil_araddr);
+  assign read_counter       = read_word[WORD_ADDR_W-1:COUNTER_INDEX_W] == COUNTER_WINDOW;
+  assign counter_index      = read_word[COUNTER_INDEX_W-1:0];
+
+  // Read data
   always_comb begin
     read_value = '0;
     case (word_of(
@@ -311,7 +325,7 @@ module dsd_regs
       word_of(REG_RING_TAIL): read_value[RING_IDX_W-1:0] = ring_tail;
       word_of(REG_ILL_COND): read_value[ILL_COND_W-1:0] = ill_cond;
       word_of(REG_INPUT_TIMEOUT): read_value[TIMEOUT_W-1:0] = input_timeout;
-      default: read_value = '0;
+      default: read_value = read_counter ? health_regs_counters[counter_index] : '0;
     endcase
   end
 

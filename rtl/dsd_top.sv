@@ -8,7 +8,8 @@
 module dsd_top
   import dsd_pkg::*;
 #(
-  parameter int NUM_ENGINES = 16
+  parameter int NUM_ENGINES    = 16,
+  parameter int HEALTH_COUNT_W = 32
 ) (
   input  logic                    clk,
   input  logic                    rst_n,
@@ -168,6 +169,21 @@ module dsd_top
   logic                     rob_idle;
   logic                     pack_idle;
 
+  // Health counter events
+  logic [HEALTH_WORDS-1:0][AXIL_DATA_W-1:0] health_regs_counters;
+  logic                     llr_health_result_valid;
+  result_stats_t            llr_health_result;
+  logic [$clog2(LLRS_MAX+1)-1:0] llr_health_saturations;
+  logic                     qr_health_ill_cond;
+  logic                     disp_health_numeric;
+  logic                     inbuf_health_sigma0;
+  logic                     inbuf_health_saturated;
+  logic                     rob_health_erased;
+  logic                     jp_health_job_valid;
+  status_e                  jp_health_job_code;
+  logic                     jp_health_write_error;
+  logic                     jp_health_fetch_error;
+
   assign units_jp_idle = inbuf_idle & qr_idle & rot_idle & disp_idle & (&eng_idle) &
                          llr_idle & rob_idle & pack_idle;
 
@@ -215,6 +231,7 @@ module dsd_top
     .jp_regs_jobs        (jp_regs_jobs),
     .jp_regs_irq_set     (jp_regs_irq_set),
     .jp_regs_enable_clear(jp_regs_enable_clear),
+    .health_regs_counters(health_regs_counters),
     .irq                 (irq)
   );
 
@@ -276,7 +293,8 @@ module dsd_top
     .inbuf_jp_done       (inbuf_jp_done),
     .pack_jp_done_valid  (pack_jp_done_valid),
     .pack_jp_done        (pack_jp_done),
-    .units_jp_idle       (units_jp_idle)
+    .units_jp_idle       (units_jp_idle),
+    .jp_health_fetch_error(jp_health_fetch_error)
   );
 
   dsd_input_buf u_input_buf (
@@ -395,7 +413,10 @@ module dsd_top
     .llr_rob_valid       (llr_rob_valid),
     .rob_llr_ready       (rob_llr_ready),
     .llr_rob_result      (llr_rob_result),
-    .llr_idle            (llr_idle)
+    .llr_idle            (llr_idle),
+    .llr_health_result_valid(llr_health_result_valid),
+    .llr_health_result   (llr_health_result),
+    .llr_health_saturations(llr_health_saturations)
   );
 
   dsd_rob u_rob (
@@ -431,6 +452,52 @@ module dsd_top
     .pack_jp_done_valid(pack_jp_done_valid),
     .pack_jp_done      (pack_jp_done),
     .pack_idle         (pack_idle)
+  );
+
+  // Health counter taps
+  // A PRB counts once, at its first group, and only when that group carries the
+  // header's values, because filler groups never set the sigma2 or saturation bits.
+  // The job code is read from the status record, which the write data holds
+  // until the write response.
+  assign qr_health_ill_cond     = qr_rot_valid & rot_qr_ready &
+                                  qr_rot_group.erase[ERASE_ILL_COND];
+  assign disp_health_numeric    = disp_llr_erase_valid & llr_disp_erase_ready & !jp_flush &
+                                  disp_llr_erase.erase[ERASE_NUMERIC];
+  assign inbuf_health_sigma0    = inbuf_qr_valid & qr_inbuf_ready &
+                                  (inbuf_qr_group.sub == '0) & inbuf_qr_group.erase[ERASE_SIGMA0];
+  assign inbuf_health_saturated = inbuf_qr_valid & qr_inbuf_ready &
+                                  (inbuf_qr_group.sub == '0) &
+                                  inbuf_qr_group.erase[ERASE_SATURATED];
+  assign rob_health_erased      = rob_pack_valid & pack_rob_ready & rob_pack_release.erase &
+                                  !rob_pack_release.close;
+  assign jp_health_job_valid    = m_axi_bvalid & m_axi_bready & !m_axi_bresp[1];
+  assign jp_health_job_code     = status_e'(m_axi_wdata[3:0]);
+  assign jp_health_write_error  = m_axi_bvalid & m_axi_bready & m_axi_bresp[1];
+
+  // Interference-mode events stay zero until the classifier is built
+  dsd_health #(
+    .HEALTH_COUNT_W(HEALTH_COUNT_W)
+  ) u_health (
+    .clk                     (clk),
+    .rst_n                   (rst_sync_n),
+    .regs_health_clear       (regs_health_clear),
+    .llr_health_result_valid (llr_health_result_valid),
+    .llr_health_result       (llr_health_result),
+    .llr_health_saturations  (llr_health_saturations),
+    .qr_health_ill_cond      (qr_health_ill_cond),
+    .disp_health_numeric     (disp_health_numeric),
+    .inbuf_health_sigma0     (inbuf_health_sigma0),
+    .inbuf_health_saturated  (inbuf_health_saturated),
+    .rob_health_erased       (rob_health_erased),
+    .jp_health_job_valid     (jp_health_job_valid),
+    .jp_health_job_code      (jp_health_job_code),
+    .jp_health_write_error   (jp_health_write_error),
+    .jp_health_fetch_error   (jp_health_fetch_error),
+    .cls_health_votes        ('0),
+    .cls_health_rerun        (1'b0),
+    .cls_health_resume       (1'b0),
+    .qr_health_dropped_levels('0),
+    .health_regs_counters    (health_regs_counters)
   );
 
 endmodule

@@ -63,6 +63,26 @@
 #define DSD_COUNTER_CTRL_CLEAR_SHIFT 0
 #define DSD_COUNTER_CTRL_CLEAR_MASK  0x00000001u
 
+/* Health counters, read-only, saturating */
+#define DSD_REG_S1_CAP_HITS        0x100u
+#define DSD_REG_S2_CAP_HITS        0x104u
+#define DSD_REG_PRUNES             0x108u
+#define DSD_REG_COUNTER_BEAT_ML    0x10Cu
+#define DSD_REG_LLR_SATURATIONS    0x110u
+#define DSD_REG_ILL_COND_GROUPS    0x114u
+#define DSD_REG_NUMERIC_ERASED_RES 0x118u
+#define DSD_REG_SIGMA0_PRBS        0x11Cu
+#define DSD_REG_SATURATED_PRBS     0x120u
+#define DSD_REG_ERASED_RES         0x124u
+#define DSD_REG_DETECTED_RES       0x128u
+#define DSD_REG_NODE_VISITS        0x12Cu
+#define DSD_REG_JOBS_BY_CODE(code) (0x130u + 4u * (code))
+#define DSD_REG_VOTES(interferer, modulation) \
+  (0x14Cu + 4u * (4u * (interferer) + (modulation)))
+#define DSD_REG_RERUNS             0x16Cu
+#define DSD_REG_RESUMES            0x170u
+#define DSD_REG_DROPPED_LEVELS     0x174u
+
 /* Completion codes */
 #define DSD_STATUS_OK            0u
 #define DSD_STATUS_FIELD_ERROR   1u

@@ -4,19 +4,22 @@ module dsd_llr_checker
 #(
     parameter int NUM_ENGINES = 16
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic                       jp_flush,
-    input logic     [NUM_ENGINES-1:0] eng_llr_valid,
-    input logic     [NUM_ENGINES-1:0] llr_eng_ready,
-    input result_t                    eng_llr_result      [NUM_ENGINES],
-    input logic                       disp_llr_erase_valid,
-    input logic                       llr_disp_erase_ready,
-    input erasure_t                   disp_llr_erase,
-    input logic                       llr_rob_valid,
-    input logic                       rob_llr_ready,
-    input llr_out_t                   llr_rob_result,
-    input logic                       llr_idle
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            jp_flush,
+    input logic          [NUM_ENGINES-1:0] eng_llr_valid,
+    input logic          [NUM_ENGINES-1:0] llr_eng_ready,
+    input result_t                         eng_llr_result         [NUM_ENGINES],
+    input logic                            disp_llr_erase_valid,
+    input logic                            llr_disp_erase_ready,
+    input erasure_t                        disp_llr_erase,
+    input logic                            llr_rob_valid,
+    input logic                            rob_llr_ready,
+    input llr_out_t                        llr_rob_result,
+    input logic                            llr_idle,
+    input logic                            llr_health_result_valid,
+    input result_stats_t                   llr_health_result,
+    input logic          [            5:0] llr_health_saturations
 );
 
   typedef struct packed {
@@ -65,6 +68,44 @@ module dsd_llr_checker
   assert_flush_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) jp_flush |-> !llr_rob_valid)
   else $error("dsd_llr: result offered during a flush");
+
+  // Health events, one cycle after their handshakes
+  result_stats_t taken_stats;
+
+  always_comb begin
+    taken_stats = '0;
+    for (int i = 0; i < NUM_ENGINES; i++) begin
+      if (engine_handshake[i]) begin
+        taken_stats.s1_cap_hit      = eng_llr_result[i].s1_cap_hit;
+        taken_stats.s2_cap_hit      = eng_llr_result[i].s2_cap_hit;
+        taken_stats.counter_beat_ml = eng_llr_result[i].counter_beat_ml;
+        taken_stats.prunes          = eng_llr_result[i].prunes;
+        taken_stats.visits          = eng_llr_result[i].visits;
+      end
+    end
+  end
+
+  assert_result_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !jp_flush && engine_handshake != '0 |=>
+      llr_health_result_valid && llr_health_result == $past(
+      taken_stats
+  ))
+  else $error("dsd_llr: engine result taken without its health event");
+
+  assert_result_event_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_flush || engine_handshake == '0 |=> !llr_health_result_valid)
+  else $error("dsd_llr: health event without an engine result taken");
+
+  assert_saturations_with_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !out_handshake |=> llr_health_saturations == '0)
+  else $error("dsd_llr: saturation count without a result leaving");
+
+  assert_saturations_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_health_saturations <= 6'(LLRS_MAX))
+  else $error("dsd_llr: more saturations than LLRs");
 
   // Every taken record leaves once, in order, with legal bytes
   taken_t taken_order[$];
@@ -142,17 +183,20 @@ endmodule
 bind dsd_llr dsd_llr_checker #(
     .NUM_ENGINES(NUM_ENGINES)
 ) u_dsd_llr_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .jp_flush            (jp_flush),
-    .eng_llr_valid       (eng_llr_valid),
-    .llr_eng_ready       (llr_eng_ready),
-    .eng_llr_result      (eng_llr_result),
-    .disp_llr_erase_valid(disp_llr_erase_valid),
-    .llr_disp_erase_ready(llr_disp_erase_ready),
-    .disp_llr_erase      (disp_llr_erase),
-    .llr_rob_valid       (llr_rob_valid),
-    .rob_llr_ready       (rob_llr_ready),
-    .llr_rob_result      (llr_rob_result),
-    .llr_idle            (llr_idle)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .jp_flush               (jp_flush),
+    .eng_llr_valid          (eng_llr_valid),
+    .llr_eng_ready          (llr_eng_ready),
+    .eng_llr_result         (eng_llr_result),
+    .disp_llr_erase_valid   (disp_llr_erase_valid),
+    .llr_disp_erase_ready   (llr_disp_erase_ready),
+    .disp_llr_erase         (disp_llr_erase),
+    .llr_rob_valid          (llr_rob_valid),
+    .rob_llr_ready          (rob_llr_ready),
+    .llr_rob_result         (llr_rob_result),
+    .llr_idle               (llr_idle),
+    .llr_health_result_valid(llr_health_result_valid),
+    .llr_health_result      (llr_health_result),
+    .llr_health_saturations (llr_health_saturations)
 );

@@ -12,6 +12,7 @@ dv/sva/dsd_engine_checker.sv
 dv/sva/dsd_llr_checker.sv
 dv/sva/dsd_rob_checker.sv
 dv/sva/dsd_packer_checker.sv
+dv/sva/dsd_health_checker.sv
 dv/sva/dsd_top_checker.sv
 dv/top/tb_top_pkg.sv
 dv/top/tb_top_expect.sv

@@ -214,6 +214,12 @@ module tb_job_proc;
     end
   end
 
+  // Health counters: a fixed pattern behind the window, and fetch errors seen
+  logic [HEALTH_WORDS-1:0][AXIL_DATA_W-1:0] health_regs_counters;
+  logic jp_health_fetch_error;
+  int fetch_error_pulses;
+  int fetch_errors_injected;
+
   dsd_regs u_regs (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -252,69 +258,92 @@ module tb_job_proc;
       .jp_regs_jobs        (jp_regs_jobs),
       .jp_regs_irq_set     (jp_regs_irq_set),
       .jp_regs_enable_clear(jp_regs_enable_clear),
+      .health_regs_counters(health_regs_counters),
       .irq                 (irq)
   );
 
   dsd_job_proc u_job_proc (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .m_axi_arvalid       (m_axi_arvalid),
-      .m_axi_arready       (m_axi_arready),
-      .m_axi_arid          (m_axi_arid),
-      .m_axi_araddr        (m_axi_araddr),
-      .m_axi_arlen         (m_axi_arlen),
-      .m_axi_arsize        (m_axi_arsize),
-      .m_axi_arburst       (m_axi_arburst),
-      .m_axi_arcache       (m_axi_arcache),
-      .m_axi_arprot        (m_axi_arprot),
-      .m_axi_rvalid        (m_axi_rvalid),
-      .m_axi_rready        (m_axi_rready),
-      .m_axi_rid           (m_axi_rid),
-      .m_axi_rdata         (m_axi_rdata),
-      .m_axi_rresp         (m_axi_rresp),
-      .m_axi_rlast         (m_axi_rlast),
-      .m_axi_awvalid       (m_axi_awvalid),
-      .m_axi_awready       (m_axi_awready),
-      .m_axi_awid          (m_axi_awid),
-      .m_axi_awaddr        (m_axi_awaddr),
-      .m_axi_awlen         (m_axi_awlen),
-      .m_axi_awsize        (m_axi_awsize),
-      .m_axi_awburst       (m_axi_awburst),
-      .m_axi_awcache       (m_axi_awcache),
-      .m_axi_awprot        (m_axi_awprot),
-      .m_axi_wvalid        (m_axi_wvalid),
-      .m_axi_wready        (m_axi_wready),
-      .m_axi_wdata         (m_axi_wdata),
-      .m_axi_wstrb         (m_axi_wstrb),
-      .m_axi_wlast         (m_axi_wlast),
-      .m_axi_bvalid        (m_axi_bvalid),
-      .m_axi_bready        (m_axi_bready),
-      .m_axi_bid           (m_axi_bid),
-      .m_axi_bresp         (m_axi_bresp),
-      .regs_jp_enable      (regs_jp_enable),
-      .regs_jp_abort       (regs_jp_abort),
-      .regs_jp_ring_base   (regs_jp_ring_base),
-      .regs_jp_ring_size   (regs_jp_ring_size),
-      .regs_jp_ring_tail   (regs_jp_ring_tail),
-      .jp_regs_ring_head   (jp_regs_ring_head),
-      .jp_regs_busy        (jp_regs_busy),
-      .jp_regs_halted      (jp_regs_halted),
-      .jp_regs_aborting    (jp_regs_aborting),
-      .jp_regs_last_code   (jp_regs_last_code),
-      .jp_regs_jobs        (jp_regs_jobs),
-      .jp_regs_irq_set     (jp_regs_irq_set),
-      .jp_regs_enable_clear(jp_regs_enable_clear),
-      .jp_cfg              (jp_cfg),
-      .jp_flush            (jp_flush),
-      .jp_inbuf_valid      (jp_inbuf_valid),
-      .inbuf_jp_ready      (inbuf_jp_ready),
-      .jp_inbuf_slot       (jp_inbuf_slot),
-      .inbuf_jp_done_valid (inbuf_jp_done_valid),
-      .inbuf_jp_done       (inbuf_jp_done),
-      .pack_jp_done_valid  (pack_jp_done_valid),
-      .pack_jp_done        (pack_jp_done),
-      .units_jp_idle       (units_jp_idle)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_arid           (m_axi_arid),
+      .m_axi_araddr         (m_axi_araddr),
+      .m_axi_arlen          (m_axi_arlen),
+      .m_axi_arsize         (m_axi_arsize),
+      .m_axi_arburst        (m_axi_arburst),
+      .m_axi_arcache        (m_axi_arcache),
+      .m_axi_arprot         (m_axi_arprot),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .m_axi_rid            (m_axi_rid),
+      .m_axi_rdata          (m_axi_rdata),
+      .m_axi_rresp          (m_axi_rresp),
+      .m_axi_rlast          (m_axi_rlast),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_awcache        (m_axi_awcache),
+      .m_axi_awprot         (m_axi_awprot),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .m_axi_bid            (m_axi_bid),
+      .m_axi_bresp          (m_axi_bresp),
+      .regs_jp_enable       (regs_jp_enable),
+      .regs_jp_abort        (regs_jp_abort),
+      .regs_jp_ring_base    (regs_jp_ring_base),
+      .regs_jp_ring_size    (regs_jp_ring_size),
+      .regs_jp_ring_tail    (regs_jp_ring_tail),
+      .jp_regs_ring_head    (jp_regs_ring_head),
+      .jp_regs_busy         (jp_regs_busy),
+      .jp_regs_halted       (jp_regs_halted),
+      .jp_regs_aborting     (jp_regs_aborting),
+      .jp_regs_last_code    (jp_regs_last_code),
+      .jp_regs_jobs         (jp_regs_jobs),
+      .jp_regs_irq_set      (jp_regs_irq_set),
+      .jp_regs_enable_clear (jp_regs_enable_clear),
+      .jp_cfg               (jp_cfg),
+      .jp_flush             (jp_flush),
+      .jp_inbuf_valid       (jp_inbuf_valid),
+      .inbuf_jp_ready       (inbuf_jp_ready),
+      .jp_inbuf_slot        (jp_inbuf_slot),
+      .inbuf_jp_done_valid  (inbuf_jp_done_valid),
+      .inbuf_jp_done        (inbuf_jp_done),
+      .pack_jp_done_valid   (pack_jp_done_valid),
+      .pack_jp_done         (pack_jp_done),
+      .units_jp_idle        (units_jp_idle),
+      .jp_health_fetch_error(jp_health_fetch_error)
   );
+
+  function automatic logic [31:0] counter_pattern(input int index);
+    return 32'hC0DE_0000 | 32'(index * 257 + 1);
+  endfunction
+
+  always_comb begin
+    for (int index = 0; index < HEALTH_WORDS; index++) begin
+      health_regs_counters[index] = counter_pattern(index);
+    end
+  end
+
+  initial begin
+    fetch_error_pulses    = 0;
+    fetch_errors_injected = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && jp_health_fetch_error) begin
+      fetch_error_pulses++;
+    end
+  end
 
   job_axi_mem #(
       .WORDS(MEM_WORDS)
@@ -1200,6 +1229,9 @@ module tb_job_proc;
   task automatic run_fetch_error(input logic [1:0] resp);
     int victim;
     int skip;
+    int pulses_before;
+    pulses_before = fetch_error_pulses;
+    fetch_errors_injected++;
     skip   = $urandom_range(0, 3);
     victim = sw_tail;
     for (int step = 0; step < skip; step++) victim = ring_next(victim);
@@ -1212,6 +1244,10 @@ module tb_job_proc;
     expect_irq[IRQ_BUS_ERROR] = 1'b1;
     while (jp_regs_busy) @(posedge clk);
     repeat (20) @(posedge clk);
+    if (fetch_error_pulses - pulses_before != 1) begin
+      fail($sformatf(
+           "%0d fetch error events for one failed fetch", fetch_error_pulses - pulses_before));
+    end
     if (expect_head != victim) begin
       fail($sformatf("after a fetch error the head is %0d, expected %0d", expect_head, victim));
     end
@@ -1452,8 +1488,12 @@ module tb_job_proc;
     lite_expect(REG_INPUT_TIMEOUT, 32'hFFFF_FFFF, 32'(INPUT_TIMEOUT_RESET),
                 "INPUT_TIMEOUT reset value");
     lite_expect(REG_RING_HEAD, 32'hFFFF_FFFF, 32'h0, "RING_HEAD reset value");
-    lite_expect(REG_COUNTER_BASE, 32'hFFFF_FFFF, 32'h0, "COUNTERS");
-    lite_expect(12'h17C, 32'hFFFF_FFFF, 32'h0, "COUNTERS end");
+    for (int index = 0; index < HEALTH_WORDS; index++) begin
+      lite_expect(REG_COUNTER_BASE + 12'(4 * index), 32'hFFFF_FFFF, counter_pattern(index),
+                  "COUNTERS");
+    end
+    lite_expect(REG_COUNTER_BASE - 12'h4, 32'hFFFF_FFFF, 32'h0, "below COUNTERS");
+    lite_expect(REG_COUNTER_BASE + 12'(4 * HEALTH_WORDS), 32'hFFFF_FFFF, 32'h0, "above COUNTERS");
     lite_expect(12'h030, 32'hFFFF_FFFF, 32'h0, "unmapped offset");
     // Strobes, reserved bits and the outputs behind the registers
     lite_write(REG_ILL_COND, 32'hFFFF_ABCD, 4'b0010);
@@ -1683,6 +1723,12 @@ module tb_job_proc;
 
     if (u_mem.errors != 0) begin
       errors += u_mem.errors;
+    end
+    if (fetch_error_pulses != fetch_errors_injected) begin
+      fail(
+          $sformatf(
+          "%0d fetch error events for %0d failed fetches", fetch_error_pulses, fetch_errors_injected
+          ));
     end
     $display("tb_job_proc: %0d jobs completed in %0d cycles", completions, cycle);
     if (errors == 0) begin

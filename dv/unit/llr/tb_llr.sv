@@ -9,70 +9,81 @@ module tb_llr;
   localparam int FLUSH_IDLE_LIMIT = 6;
   localparam int THROUGHPUT_WINDOW = 400;
 
-  logic                       clk;
-  logic                       rst_n;
-  job_cfg_t [  NUM_SLOTS-1:0] jp_cfg;
-  logic                       jp_flush;
-  logic     [NUM_ENGINES-1:0] eng_llr_valid;
-  logic     [NUM_ENGINES-1:0] llr_eng_ready;
-  result_t                    eng_llr_result       [NUM_ENGINES];
-  logic                       disp_llr_erase_valid;
-  logic                       llr_disp_erase_ready;
-  erasure_t                   disp_llr_erase;
-  logic                       llr_rob_valid;
-  logic                       rob_llr_ready;
-  llr_out_t                   llr_rob_result;
-  logic                       llr_idle;
+  logic                            clk;
+  logic                            rst_n;
+  job_cfg_t      [  NUM_SLOTS-1:0] jp_cfg;
+  logic                            jp_flush;
+  logic          [NUM_ENGINES-1:0] eng_llr_valid;
+  logic          [NUM_ENGINES-1:0] llr_eng_ready;
+  result_t                         eng_llr_result          [NUM_ENGINES];
+  logic                            disp_llr_erase_valid;
+  logic                            llr_disp_erase_ready;
+  erasure_t                        disp_llr_erase;
+  logic                            llr_rob_valid;
+  logic                            rob_llr_ready;
+  llr_out_t                        llr_rob_result;
+  logic                            llr_idle;
+  logic                            llr_health_result_valid;
+  result_stats_t                   llr_health_result;
+  logic          [            5:0] llr_health_saturations;
 
   dsd_llr #(
       .NUM_ENGINES(NUM_ENGINES)
   ) u_dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .jp_cfg              (jp_cfg),
-      .jp_flush            (jp_flush),
-      .eng_llr_valid       (eng_llr_valid),
-      .llr_eng_ready       (llr_eng_ready),
-      .eng_llr_result      (eng_llr_result),
-      .disp_llr_erase_valid(disp_llr_erase_valid),
-      .llr_disp_erase_ready(llr_disp_erase_ready),
-      .disp_llr_erase      (disp_llr_erase),
-      .llr_rob_valid       (llr_rob_valid),
-      .rob_llr_ready       (rob_llr_ready),
-      .llr_rob_result      (llr_rob_result),
-      .llr_idle            (llr_idle)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .jp_cfg                 (jp_cfg),
+      .jp_flush               (jp_flush),
+      .eng_llr_valid          (eng_llr_valid),
+      .llr_eng_ready          (llr_eng_ready),
+      .eng_llr_result         (eng_llr_result),
+      .disp_llr_erase_valid   (disp_llr_erase_valid),
+      .llr_disp_erase_ready   (llr_disp_erase_ready),
+      .disp_llr_erase         (disp_llr_erase),
+      .llr_rob_valid          (llr_rob_valid),
+      .rob_llr_ready          (rob_llr_ready),
+      .llr_rob_result         (llr_rob_result),
+      .llr_idle               (llr_idle),
+      .llr_health_result_valid(llr_health_result_valid),
+      .llr_health_result      (llr_health_result),
+      .llr_health_saturations (llr_health_saturations)
   );
 
   // Knobs set by the phases, in percent
-  int             seed;
-  int             errors;
-  int             cycle;
-  int             engine_percent;
-  int             erase_percent;
-  int             rob_ready_percent;
-  int             garbage_percent;
-  bit             sources_on;
+  int                  seed;
+  int                  errors;
+  int                  cycle;
+  int                  engine_percent;
+  int                  erase_percent;
+  int                  rob_ready_percent;
+  int                  garbage_percent;
+  bit                  sources_on;
 
   // Expected outputs by tag, with their saturation counts
-  llr_out_t       expected_out        [     tag_t];
-  int             expected_saturations[     tag_t];
-  int             saturations_due     [         $];
-  logic     [7:0] tag_counter;
-  int             results_taken;
-  int             erasures_taken;
-  int             outputs_seen;
-  int             saturations_total;
-  int             skips               [REQUESTERS];
+  llr_out_t            expected_out        [     tag_t];
+  int                  expected_saturations[     tag_t];
+  int                  saturations_due     [         $];
+  logic          [7:0] tag_counter;
+  int                  results_taken;
+  int                  erasures_taken;
+  int                  outputs_seen;
+  int                  saturations_total;
+  int                  skips               [REQUESTERS];
+
+  // Health events owed for the cycle after each handshake
+  bit                  result_event_due;
+  result_stats_t       result_event_stats;
+  int                  result_events;
 
   // Output hold check
-  bit             out_waiting;
-  llr_out_t       out_waiting_record;
+  bit                  out_waiting;
+  llr_out_t            out_waiting_record;
 
   // Flush control
-  bit             flush_request;
-  int             flush_cycles;
-  int             flush_min;
-  int             flushes_done;
+  bit                  flush_request;
+  int                  flush_cycles;
+  int                  flush_min;
+  int                  flushes_done;
 
   initial begin
     clk = 1'b0;
@@ -192,23 +203,37 @@ module tb_llr;
       $fatal(1, "tb_llr: watchdog expired at cycle %0d", cycle);
     end
 
-    if (rst_n) begin
-      // Saturation event one cycle after each output
+    if (!rst_n) begin
+      if (llr_health_result_valid || llr_health_saturations != '0) begin
+        fail("health event in reset");
+      end
+    end else begin
+      // Saturation count one cycle after each output, zero otherwise
       if (saturations_due.size() != 0) begin
         int due;
         due = saturations_due.pop_front();
-        if (!u_dut.llr_saturation_valid_p3 || int'(u_dut.llr_saturations_p3) != due) begin
-          fail($sformatf(
-               "saturation event %0b/%0d, expected %0d",
-               u_dut.llr_saturation_valid_p3,
-               u_dut.llr_saturations_p3,
-               due
-               ));
+        if (int'(llr_health_saturations) != due) begin
+          fail($sformatf("saturation count %0d, expected %0d", llr_health_saturations, due));
         end
         saturations_total += due;
-      end else if (u_dut.llr_saturation_valid_p3) begin
-        fail("saturation event without an output");
+      end else if (llr_health_saturations != '0) begin
+        fail("saturation count without an output");
       end
+
+      // Statistics of each engine result one cycle after it is taken; a
+      // flush takes results without reporting them
+      if (llr_health_result_valid != result_event_due ||
+          (result_event_due && llr_health_result != result_event_stats)) begin
+        fail($sformatf(
+             "result event %0b %h, expected %0b %h",
+             llr_health_result_valid,
+             llr_health_result,
+             result_event_due,
+             result_event_stats
+             ));
+      end
+      result_events += int'(llr_health_result_valid);
+      result_event_due = 1'b0;
 
       if (jp_flush) begin
         // Flush: take and drop every offer, send nothing, go idle
@@ -259,6 +284,12 @@ module tb_llr;
             expect_record(eng_llr_result[e].tag, llr_out_t'(model_out), count_saturations(
                           eng_llr_result[e], scale));
             results_taken++;
+            result_event_due                   = 1'b1;
+            result_event_stats.s1_cap_hit      = eng_llr_result[e].s1_cap_hit;
+            result_event_stats.s2_cap_hit      = eng_llr_result[e].s2_cap_hit;
+            result_event_stats.counter_beat_ml = eng_llr_result[e].counter_beat_ml;
+            result_event_stats.prunes          = eng_llr_result[e].prunes;
+            result_event_stats.visits          = eng_llr_result[e].visits;
           end
         end
         if (disp_llr_erase_valid && llr_disp_erase_ready) begin
@@ -379,6 +410,8 @@ module tb_llr;
     outputs_seen      = 0;
     saturations_total = 0;
     out_waiting       = 1'b0;
+    result_event_due  = 1'b0;
+    result_events     = 0;
     flush_request     = 1'b0;
     flushes_done      = 0;
     sources_on        = 1'b0;
@@ -463,9 +496,13 @@ module tb_llr;
     rob_ready_percent = 60;
     run(500, 1'b0);
     drain(5000);
+    @(posedge clk);
 
     $display("tb_llr: %0d results, %0d erasures, %0d outputs, %0d saturations, %0d flushes",
              results_taken, erasures_taken, outputs_seen, saturations_total, flushes_done);
+    if (result_events != results_taken) begin
+      fail($sformatf("%0d result events for %0d results taken", result_events, results_taken));
+    end
     if (saturations_total == 0 || flushes_done < 2) begin
       fail("saturation or flush never exercised");
     end

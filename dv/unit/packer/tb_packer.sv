@@ -343,6 +343,21 @@ module tb_packer;
     end
   endtask
 
+  // Every layer count and modulation mix once, so that every layer start is used
+  task automatic every_layout();
+    for (int nt = 1; nt <= MAX_LAYERS; nt++) begin
+      for (int mix = 0; mix < (1 << (2 * nt)); mix++) begin
+        release_t record;
+        record =
+            make_re(nt, -1, $urandom_range(0, 7) == 0, mix == (1 << (2 * nt)) - 1, SLOT_W'(nt));
+        for (int layer = 0; layer < nt; layer++) begin
+          record.layer_mod[layer] = mod_e'(mix >> (2 * layer));
+        end
+        to_send.push_back(record);
+      end
+    end
+  endtask
+
   // Rate with the sink always ready: one beat per cycle out, unless the
   // input limit of 16 LLRs per cycle and RE is the tighter one
   task automatic rate(input int nt, input int res);
@@ -421,6 +436,8 @@ module tb_packer;
     valid_percent = 80;
     ready_percent = 80;
     directed_closes();
+    run_until_drained();
+    every_layout();
     run_until_drained();
 
     for (int round = 0; round < 12; round++) begin

@@ -1,0 +1,98 @@
+// Assertions for dsd_health
+module dsd_health_checker
+  import dsd_pkg::*;
+#(
+    parameter int HEALTH_COUNT_W = 32,
+    parameter int NUM_COUNTERS   = 30,
+    parameter int STEP_W         = 9
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        regs_health_clear,
+    input logic [HEALTH_WORDS-1:0][   AXIL_DATA_W-1:0] health_regs_counters,
+    // Internal state
+    input logic [NUM_COUNTERS-1:0][        STEP_W-1:0] step,
+    input logic [NUM_COUNTERS-1:0][HEALTH_COUNT_W-1:0] count_q
+);
+
+  localparam logic [HEALTH_COUNT_W-1:0] COUNT_MAX = '1;
+
+  initial begin
+    assert (HEALTH_COUNT_W >= 1 && HEALTH_COUNT_W <= AXIL_DATA_W)
+    else $error("dsd_health: HEALTH_COUNT_W of %0d does not fit a register", HEALTH_COUNT_W);
+    assert (NUM_COUNTERS <= HEALTH_WORDS)
+    else $error("dsd_health: %0d counters do not fit the window", NUM_COUNTERS);
+  end
+
+  // The reset checks start at the second edge, because flops behind a reset
+  // synchronizer that starts low in a random initial state see no falling edge
+  // and only take the reset at the first clock
+  logic clock_seen;
+  initial clock_seen = 1'b0;
+  always @(posedge clk) clock_seen <= 1'b1;
+
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_counter
+    longint next_count;
+
+    always_comb begin
+      next_count = longint'(count_q[counter]) + longint'(step[counter]);
+      if (next_count > longint'(COUNT_MAX)) begin
+        next_count = longint'(COUNT_MAX);
+      end
+    end
+
+    assert_reset_zero :
+    assert property (@(posedge clk) clock_seen && !rst_n |-> count_q[counter] == '0)
+    else $error("dsd_health: counter %0d not zero in reset", counter);
+
+    assert_clear_zero :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_health_clear |=> count_q[counter] == '0)
+    else $error("dsd_health: counter %0d not zero after a clear", counter);
+
+    assert_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !regs_health_clear |=> count_q[counter] >= $past(
+        count_q[counter]
+    ))
+    else $error("dsd_health: counter %0d went down without a clear", counter);
+
+    assert_saturation_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !regs_health_clear && count_q[counter] == COUNT_MAX |=> count_q[counter] == COUNT_MAX)
+    else $error("dsd_health: counter %0d left its saturated value", counter);
+
+    assert_step_added :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !regs_health_clear |=> longint'(count_q[counter]) == $past(
+        next_count
+    ))
+    else $error("dsd_health: counter %0d did not add its step", counter);
+
+    assert_read_value :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        health_regs_counters[counter] ==
+        (regs_health_clear ? '0 : AXIL_DATA_W'(longint'(count_q[counter]))))
+    else $error("dsd_health: counter %0d read value differs from the count", counter);
+  end
+
+  for (genvar index = NUM_COUNTERS; index < HEALTH_WORDS; index++) begin : g_reserved
+    assert_reserved_zero :
+    assert property (@(posedge clk) health_regs_counters[index] == '0)
+    else $error("dsd_health: reserved word %0d reads nonzero", index);
+  end
+
+endmodule
+
+bind dsd_health dsd_health_checker #(
+    .HEALTH_COUNT_W(HEALTH_COUNT_W),
+    .NUM_COUNTERS  (NUM_COUNTERS),
+    .STEP_W        (STEP_W)
+) u_dsd_health_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_health_clear   (regs_health_clear),
+    .health_regs_counters(health_regs_counters),
+    .step                (step),
+    .count_q             (count_q)
+);

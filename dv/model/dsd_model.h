@@ -199,6 +199,36 @@ struct OutBeat {
   bool last = false;
 };
 
+// Health counters, one 32-bit word each from offset 0x100
+constexpr int kHealthWords = 32;
+constexpr int kHealthReWords = 12;  // the counters that REs, groups and PRB headers move
+enum HealthCounter {
+  kHealthS1CapHits = 0,
+  kHealthS2CapHits = 1,
+  kHealthPrunes = 2,
+  kHealthCounterBeatMl = 3,
+  kHealthLlrSaturations = 4,
+  kHealthIllCondGroups = 5,
+  kHealthNumericErasedRes = 6,
+  kHealthSigma0Prbs = 7,
+  kHealthSaturatedPrbs = 8,
+  kHealthErasedRes = 9,
+  kHealthDetectedRes = 10,
+  kHealthNodeVisits = 11,
+  kHealthJobsByCode = 12,
+  kHealthVotes = 19,
+  kHealthReruns = 27,
+  kHealthResumes = 28,
+  kHealthDroppedLevels = 29
+};
+
+// What one RE adds, with its group and PRB header on the first RE of each;
+// low and high differ where the specification leaves the count open
+struct HealthRe {
+  uint16_t low[kHealthReWords] = {};
+  uint16_t high[kHealthReWords] = {};
+};
+
 struct JobResult {
   bool done = false;
   int code = kOk;
@@ -209,7 +239,32 @@ struct JobResult {
   bool has_packet = false;
   std::vector<OutBeat> beats;
   uint32_t status[4] = {};
+  std::vector<HealthRe> health;  // one per RE in RE order
 };
+
+// One RE as the health counters see it, filled in by the job-level model
+struct HealthEvent {
+  int nt = 0;
+  const QrOut* group = nullptr;
+  bool group_first = false;
+  bool prb_first = false;
+  bool header_taken = false;  // the PRB's first group carries its header
+  bool header_open = false;   // counted or not, as the specification allows either
+  uint32_t sigma2 = 0;
+  bool sat_flag = false;
+  const StreamBeat* sample = nullptr;  // null when the RE's sample is missing
+  bool erased = false;
+  bool saturated = false;
+  const Result* result = nullptr;  // null for an erased RE
+  const LlrOut* llr = nullptr;
+};
+
+void health_note_re(JobResult& res, const HealthEvent& event);
+
+// Counter sums of one completed job: REs 0 to res - 1, or the whole job with
+// its completion code when res is negative
+void health_of_job(const JobResult& res, int res_count, uint64_t low[kHealthWords],
+                   uint64_t high[kHealthWords]);
 
 class JobModel {
  public:

@@ -148,4 +148,19 @@ void dsd_model_out_beat(int job, int beat, svBitVecVal* data, svBitVecVal* keep,
   *last = b.last ? 1 : 0;
 }
 
+// Sum of one health counter over a completed job; 0 while the job is not complete
+int dsd_model_health(int job, int res_count, int counter, int64_t* low, int64_t* high) {
+  *low = 0;
+  *high = 0;
+  if (job < 0 || job >= job_model().jobs() || counter < 0 || counter >= dsd::kHealthWords) return 0;
+  const dsd::JobResult& res = job_model().result(job);
+  if (!res.done) return 0;
+  uint64_t sum_low[dsd::kHealthWords];
+  uint64_t sum_high[dsd::kHealthWords];
+  dsd::health_of_job(res, res_count, sum_low, sum_high);
+  *low = int64_t(sum_low[counter]);
+  *high = int64_t(sum_high[counter]);
+  return 1;
+}
+
 }  // extern "C"

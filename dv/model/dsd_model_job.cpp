@@ -290,11 +290,12 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx) {
 
           for (int i = 0; i < kGroupRes; i++, re_index++) {
             bool erased = qr_out.erase != 0;
+            bool saturated = false;
+            Result result;
             LlrOut out;
             if (!erased) {
               Rx sample;
               for (int r = 0; r < kNumRx; r++) sample.y[r] = half_words(rx_[rx.first + size_t(re_index)].data[r]);
-              bool saturated = false;
               rotate(qr_out, sample, cfg.nt, task.ybar, saturated);
               erased = saturated;
               if (!erased) {
@@ -303,9 +304,26 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx) {
                   task.weight[k] = qr_out.weight[k];
                 }
                 for (int n = 0; n < kNumRbar; n++) task.rbar[n] = qr_out.rbar[n];
-                out = llr(engine(task), cfg.llr_scale);
+                result = engine(task);
+                out = llr(result, cfg.llr_scale);
               }
             }
+
+            HealthEvent event;
+            event.nt = cfg.nt;
+            event.group = &qr_out;
+            event.group_first = i == 0;
+            event.prb_first = g == 0 && i == 0;
+            event.header_taken = group_ok;
+            event.header_open = group_ok && all_erased;
+            event.sigma2 = sigma2;
+            event.sat_flag = sat_flag;
+            event.sample = re_index < rx.received ? &rx_[rx.first + size_t(re_index)] : nullptr;
+            event.erased = erased;
+            event.saturated = saturated;
+            event.result = erased ? nullptr : &result;
+            event.llr = &out;
+            health_note_re(res, event);
 
             // Back to original layer order
             if (erased) res.erased_res++;

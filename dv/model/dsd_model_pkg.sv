@@ -69,6 +69,17 @@ package dsd_model_pkg;
     output bit last
   );
 
+  // One health counter of a completed job (REs 0 to res_count - 1, or the whole
+  // job with its code when res_count is negative), as a range where the
+  // specification leaves a choice; returns 0 while the job is not complete
+  import "DPI-C" function int dsd_model_health(
+    input int job,
+    input int res_count,
+    input int counter,
+    output longint low,
+    output longint high
+  );
+
   import "DPI-C" function int dsd_model_record_bits(input int record);
 
   // Returns 0 when the model's record layout differs from dsd_pkg

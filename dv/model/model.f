@@ -5,4 +5,5 @@ dv/model/dsd_model_search.cpp
 dv/model/dsd_model_qr.cpp
 dv/model/dsd_model_rotate.cpp
 dv/model/dsd_model_job.cpp
+dv/model/dsd_model_health.cpp
 dv/model/dsd_model_dpi.cpp

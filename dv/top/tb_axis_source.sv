@@ -19,6 +19,7 @@ module tb_axis_source
   int max_gap = 3;
   int accepted = 0;
   bit hold = 0;
+  int limit = -1;  // no beat past this many accepted ones, when not negative
   int wait_count = 0;
   bit loaded = 0;
   logic [63:0] rng;
@@ -71,7 +72,7 @@ module tb_axis_source
       end
       if (!tvalid || tready) begin
         tvalid <= 0;
-        if (queue.size() > 0 && !hold) begin
+        if (queue.size() > 0 && !hold && (limit < 0 || accepted < limit)) begin
           if (!loaded) load_head();
           if (wait_count > 0) begin
             wait_count--;

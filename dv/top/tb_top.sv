@@ -3,7 +3,9 @@
 // Jobs are built in tb_top_pkg, written into the ring held by the AXI4
 // memory and streamed in by two sources. Every LLR packet and status record
 // is checked against the reference model once the jobs of a test are done.
-module tb_top;
+module tb_top #(
+    parameter int HEALTH_COUNT_W = 32
+);
   import dsd_pkg::*;
   import tb_top_pkg::*;
   import tb_top_expect_pkg::*;
@@ -87,7 +89,8 @@ module tb_top;
   logic                    irq;
 
   dsd_top #(
-      .NUM_ENGINES(NUM_ENGINES)
+      .NUM_ENGINES   (NUM_ENGINES),
+      .HEALTH_COUNT_W(HEALTH_COUNT_W)
   ) dut (
       .clk               (clk),
       .rst_n             (rst_n),

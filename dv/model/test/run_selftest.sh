@@ -8,10 +8,10 @@ mkdir -p "$build"
 cd "$root"
 
 g++ -std=c++17 -O2 -Wall -Wextra -Werror -o "$build/test_model" \
-  dv/model/test/test_model.cpp dv/model/test/test_job.cpp \
+  dv/model/test/test_model.cpp dv/model/test/test_job.cpp dv/model/test/test_health.cpp \
   dv/model/dsd_model_constellation.cpp dv/model/dsd_model_records.cpp \
   dv/model/dsd_model_search.cpp dv/model/dsd_model_qr.cpp dv/model/dsd_model_rotate.cpp \
-  dv/model/dsd_model_job.cpp
+  dv/model/dsd_model_job.cpp dv/model/dsd_model_health.cpp
 
 # The DPI layer has no main, so it is only compiled
 g++ -std=c++17 -O2 -Wall -Wextra -Werror -c -o "$build/dsd_model_dpi.o" dv/model/dsd_model_dpi.cpp

@@ -162,6 +162,8 @@ module tb_dsd_model;
     bit last;
     int mask;
     int llr_index;
+    longint low;
+    longint high;
     logic signed [IQ_W-1:0] sample_re[12];
     logic signed [IQ_W-1:0] sample_im[12];
 
@@ -237,6 +239,18 @@ module tb_dsd_model;
     expect_equal(user, 16'h00ff, "second job TUSER");
     expect_equal(data == 0, 1, "second job LLRs");
     expect_equal(dsd_model_out_beats(2), -1, "no third job");
+
+    // Health counters: the zero-noise PRB and its twelve erasures
+    expect_equal(dsd_model_health(1, -1, 7, low, high), 1, "health of the second job");
+    expect_equal(low, 1, "SIGMA0_PRBS low");
+    expect_equal(high, 1, "SIGMA0_PRBS high");
+    void'(dsd_model_health(1, -1, 9, low, high));
+    expect_equal(low, 12, "ERASED_RES");
+    void'(dsd_model_health(0, -1, 10, low, high));
+    expect_equal(low, 12, "DETECTED_RES of the first job");
+    void'(dsd_model_health(0, -1, 12, low, high));
+    expect_equal(low, 1, "JOBS_BY_CODE[OK] of the first job");
+    expect_equal(dsd_model_health(2, -1, 0, low, high), 0, "health of no third job");
   endtask
 
   initial begin

@@ -18,5 +18,6 @@ inline void check(bool ok, const std::string& what) {
 }
 
 void test_jobs(std::mt19937& rng);
+void test_health(std::mt19937& rng);
 
 #endif

@@ -888,6 +888,7 @@ int main(int argc, char** argv) {
   test_qr_extremes(rng);
   test_determinism(rng);
   test_jobs(rng);
+  test_health(rng);
 
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0) std::printf("TEST PASSED\n");

@@ -1,0 +1,78 @@
+// Health counters of the job-level model
+#include <algorithm>
+
+#include "dsd_model.h"
+
+namespace dsd {
+
+void health_note_re(JobResult& res, const HealthEvent& event) {
+  HealthRe counts;
+  auto add = [&](int counter, bool low, bool high) {
+    counts.low[counter] = uint16_t(counts.low[counter] + (low ? 1 : 0));
+    counts.high[counter] = uint16_t(counts.high[counter] + (high ? 1 : 0));
+  };
+  const QrOut& group = *event.group;
+
+  // Group and PRB header, on their first RE
+  if (event.group_first && ((group.erase >> kEraseIllCond) & 1)) add(kHealthIllCondGroups, true, true);
+  if (event.prb_first && event.header_taken) {
+    bool sure = !event.header_open;
+    if (event.sigma2 == 0) add(kHealthSigma0Prbs, sure, true);
+    if (event.sat_flag) add(kHealthSaturatedPrbs, sure, true);
+  }
+
+  if (event.erased) {
+    add(kHealthErasedRes, true, true);
+    bool numeric = ((group.erase >> kEraseNumeric) & 1) || event.saturated;
+
+    // The rotation still filters the REs of an ill-conditioned group, and the
+    // specification does not say whether a saturated ȳ there adds ERASE_NUMERIC.
+    bool open = false;
+    if (!numeric && group.erase != 0 && event.sample) {
+      Rx sample;
+      for (int r = 0; r < kNumRx; r++) {
+        sample.y[r].re = int16_t(event.sample->data[r] & 0xFFFF);
+        sample.y[r].im = int16_t(event.sample->data[r] >> 16);
+      }
+      Cplx ybar[kMaxLayers];
+      rotate(group, sample, event.nt, ybar, open);
+    }
+    add(kHealthNumericErasedRes, numeric, numeric || open);
+  } else {
+    const Result& result = *event.result;
+    add(kHealthDetectedRes, true, true);
+    add(kHealthS1CapHits, result.s1_cap_hit, result.s1_cap_hit);
+    add(kHealthS2CapHits, result.s2_cap_hit, result.s2_cap_hit);
+    add(kHealthCounterBeatMl, result.counter_beat_ml, result.counter_beat_ml);
+    counts.low[kHealthPrunes] = counts.high[kHealthPrunes] = uint16_t(result.prunes);
+    counts.low[kHealthNodeVisits] = counts.high[kHealthNodeVisits] = uint16_t(result.visits);
+    int saturations = event.llr ? event.llr->saturations : 0;
+    counts.low[kHealthLlrSaturations] = counts.high[kHealthLlrSaturations] = uint16_t(saturations);
+  }
+  res.health.push_back(counts);
+}
+
+void health_of_job(const JobResult& res, int res_count, uint64_t low[kHealthWords],
+                   uint64_t high[kHealthWords]) {
+  std::fill(low, low + kHealthWords, 0);
+  std::fill(high, high + kHealthWords, 0);
+  size_t count = res_count < 0 ? res.health.size() : std::min(res.health.size(), size_t(res_count));
+  for (size_t re = 0; re < count; re++) {
+    for (int c = 0; c < kHealthReWords; c++) {
+      low[c] += res.health[re].low[c];
+      high[c] += res.health[re].high[c];
+    }
+  }
+  if (res_count >= 0 || !res.done) return;
+
+  // One of the codes that a legal timing gives
+  int codes = 0;
+  for (int code = kOk; code <= kAborted; code++) codes += (res.code_mask >> code) & 1;
+  for (int code = kOk; code <= kAborted; code++) {
+    if (!((res.code_mask >> code) & 1)) continue;
+    high[kHealthJobsByCode + code] += 1;
+    if (codes == 1) low[kHealthJobsByCode + code] += 1;
+  }
+}
+
+}  // namespace dsd

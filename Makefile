@@ -24,12 +24,17 @@ UNIT_TESTS = \
   engine:dv/unit/engine/files.f:tb_engine:$(RANDOM_INIT),dsd_engine \
   dispatch:dv/unit/dispatch/files.f:tb_dispatch:$(RANDOM_INIT),dsd_dispatch \
   llr:dv/unit/llr/files.f:tb_llr:$(RANDOM_INIT),dsd_llr \
+  health:dv/unit/health/files.f:tb_health:$(RANDOM_INIT),dsd_health \
   model:dv/model/test/files.f:tb_dsd_model
 
 # Top-level tests: name:filelist:top:options
 TOP_LIST = dv/top/files.f:tb_top
-TOP_QUICK = smoke plain_random back_to_back random_caps t1_eq_nt zero_column sigma0_sat lost_tlast extra_tlast lost_packet short_long interference tiny_column sigma_spread abort_mid abort_full abort_closed abort_empty registers field_error bus_error input_timeout sink_stall reset_traffic
-TOP_TESTS = $(foreach t,$(TOP_QUICK),top_$(t):$(TOP_LIST):+test=$(t)) \
+TOP_QUICK = smoke plain_random back_to_back random_caps t1_eq_nt zero_column sigma0_sat lost_tlast extra_tlast lost_packet short_long interference tiny_column sigma_spread abort_mid abort_full abort_closed abort_empty registers field_error bus_error input_timeout sink_stall reset_traffic \
+  counters counters_sat lead_ahead lead_bound lead_past lead_abort_stale lead_timeout_stale \
+  reg_meet ring_change fuzz_quick
+# Extra options of single tests; counters_sat builds the block with 6-bit counters
+TOP_OPTIONS_counters_sat = ,-GHEALTH_COUNT_W=6
+TOP_TESTS = $(foreach t,$(TOP_QUICK),top_$(t):$(TOP_LIST):+test=$(t)$(TOP_OPTIONS_$(t))) \
   top_rand_init:$(TOP_LIST):+test=rand_init,$(RANDOM_INIT),dsd_top
 
 # Target tests read case folders that the stimulus generator writes
@@ -40,9 +45,9 @@ TARGET_TESTS = \
   target_ber:$(TOP_LIST):+test=ber,+case=$(CASES)/ber
 
 # Tests that fail today and are listed as known issues in the README
-KNOWN_ISSUES = target_ber
+KNOWN_ISSUES = target_ber top_reg_meet top_fuzz
 
-.PHONY: all lint elab test model-selftest cases mutants formal synth-engine clean
+.PHONY: all lint elab test model-selftest cases mutants formal synth-engine fuzz clean
 
 all: lint elab test
 
@@ -71,6 +76,12 @@ cases: $(CASES)/slot/.done $(CASES)/slot_cap/.done $(CASES)/ber/.done
 $(CASES)/%/.done: dv/gen/dsd_cases.py dv/tests/cases/ber_snr.txt
 	python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*
 	touch $@
+
+# The fuzz target: 2,000 jobs on seed 1, outside CI, with its RESULT line kept
+fuzz:
+	SIM_RUN="$(SIM_RUN)" TEST_TIMEOUT=3600 dv/run_tests.sh $(BUILD)/fuzz 1 "$(KNOWN_ISSUES)" -- \
+	  top_fuzz:$(TOP_LIST):+test=fuzz,+fuzz_jobs=2000; \
+	status=$$?; grep '^RESULT fuzz' $(BUILD)/fuzz/top_fuzz.log | tee $(BUILD)/fuzz/result.txt; exit $$status
 
 # Survivors without a waiver must be proved equivalent by their eqy job. The
 # proof of M28 does not finish in time and is listed as a known issue.

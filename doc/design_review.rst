@@ -4,10 +4,11 @@ Design review
 The plan was reviewed by engineers who had no part in it and who were given
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan and the
-requirements added the cases R2-1 to R2-5, and a review of the specification
-against the requirements added R3-1 to R3-11. Every row names the test or run
-that exercises it. Top-level tests are ``+test=NAME`` of ``tb_top``, unit tests
-are the folders of ``dv/unit``.
+requirements added the cases R2-1 to R2-5, a review of the specification
+against the requirements added R3-1 to R3-11, and a review of the changed plan
+added the R4 rows. Every row names the test or run that exercises it. Top-level
+tests are ``+test=NAME`` of ``tb_top``, unit tests are the folders of
+``dv/unit``, and the names in parentheses are phases of a unit test.
 
 ===== ======== ========================================== ============================================ =========================================
 Id    Severity Failing case                               Fix                                          Covered by
@@ -59,10 +60,17 @@ R3-1  serious  A short y packet leaves zero samples in     A group leaves the in
 R3-2  serious  A failed status write leaves the jobs      None yet: they are fetched again after the   Not covered; listed in the README.
                behind it to run a second time after the   restart, which the interface chapter now
                restart.                                   states. A retried status write is planned.
-R3-3  serious  RING_BASE changed while a fetch is in      Ring registers change only with ENABLE = 0,  Rule only; no test.
-               flight sends a status to the new ring.     BUSY = 0 and RING_HEAD = RING_TAIL.
-R3-4  serious  A sender that finishes the channel packet  The interface chapter bounds the lead of     Not covered; the testbench drives the
-               before it starts the y packet stalls.      each stream. Listed as a known issue.        streams independently.
+R3-3  serious  RING_BASE changed while a fetch is in      Ring registers change only with ENABLE = 0,  ``ring_change`` (legal moves between three
+               flight sends a status to the new ring.     BUSY = 0 and RING_HEAD = RING_TAIL.          rings, with nothing in flight at the ports,
+                                                                                                       fetches and statuses in the new ring only,
+                                                                                                       RING_SIZE = 0), ``reg_meet``
+                                                                                                       (RING_TAIL during a fetch)
+R3-4  serious  A sender that finishes the channel packet  A channel FIFO lets the channel stream lead  ``input_buf`` (channel first per PRB, at
+               before it starts the y packet stalls.      by two PRBs beyond the group whose samples   the channel lead, past the channel lead,
+                                                          are awaited; both stream leads are exact in  sample lead, channel packet first), lead
+                                                          the interface chapter. A sender that holds   assertions of ``dsd_input_buf_checker``
+                                                          its samples back for a longer channel packet
+                                                          still ends as INPUT_TIMEOUT, as specified.
 R3-5  serious  A job whose packet stalls for good holds   A time-out or a newer sequence number ends   ``input_timeout``, ``input_buf``
                the next job's input forever.              the job's input at once, and a second
                                                           expiry gives a drain up.
@@ -77,8 +85,18 @@ R3-8  minor    The centre clamp to the grid understates   None yet. The BER loss
                an off-grid centre's metric.               measured and listed.
 R3-9  minor    ``perm`` is 0 for unused levels, so a      The reorder buffer only maps the NT levels   ``plain_random`` (NT 1 to 4), ``rob``
                naive inverse overwrites layer 0.          in use.
-R3-10 minor    ``s2_cap_hit`` cannot be set while stage 1 None: re-runs in interference mode will     ``engine`` (tasks with a cap below
+R3-10 minor    ``s2_cap_hit`` cannot be set while stage 1 None: re-runs in interference mode will      ``engine`` (tasks with a cap below
                and stage 2 keep to T1 and T2.             start stage 2 with less budget.              T1 + T2)
-R3-11 minor    Several register requests that meet had    Added to the interface chapter.              ``job_proc`` covers W1C and same-cycle
-               no stated outcome.                                                                      access; the added rows are untested.
+R3-11 minor    Several register requests that meet had    Added to the interface chapter.              ``reg_meet`` (every row but COUNTER_CTRL
+               no stated outcome.                                                                      CLEAR, each meeting shown in the port
+                                                                                                       trace), ``job_proc``. ABORT in the cycle
+                                                                                                       of the last status acknowledge fails, a
+                                                                                                       known issue.
+R4-4  serious  With the channel stream a packet ahead,    None: both start beats already carry the job ``input_buf`` (abort with lead, lead
+               job B's channel start beat is already      sequence number, so B's packets are older    time-out stale), ``lead_abort_stale``,
+               taken while the y stream is still in job   than C's and are dropped as stale. The flush ``lead_timeout_stale``
+               A. An abort drains A's y packet, and after also empties the channel FIFO, and the idle
+               the restart with job C, B's late y packet  report waits for it. The same holds when A
+               with its start bit could pass for C's      ends on a time-out instead of an abort.
+               samples.
 ===== ======== ========================================== ============================================ =========================================

@@ -61,6 +61,8 @@ stalling 10 %, within 160,000 cycles                        ``slot_cap`` (driven
 20,000 REs of 4x4 16-QAM at the SNR where exhaustive        ``ber``
 max-log ML gives 10⁻² uncoded BER: sign BER at most 1.25
 times that
+Over 2,000 fuzzed jobs, no hangs and no unflagged corrupted ``fuzz`` (``make fuzz``, outside CI)
+LLRs
 =========================================================== =====================================
 
 The SNR of the BER target is found by ``dv/gen/snr_search.py``, whose output is
@@ -89,5 +91,22 @@ abort with every reorder entry in use       ``abort_full``, ``rob``
 abort closing with an empty beat            ``abort_closed``, ``packer``
 bus error on fetch and on status write      ``bus_error``, ``job_proc``
 reset in mid-traffic                        ``reset_traffic``, every unit test
+every health counter against the model      ``counters``
+counter read two cycles after its event     ``counters``
+CLEAR with a read in its own cycle and in   ``counters``
+the next one, and CLEAR in mid-traffic
+counter saturation, no wrap                 ``counters_sat``
+channel ahead of the samples in every PRB   ``lead_ahead``
+channel lead at the bound, one beat past it ``lead_bound``, ``lead_past``
+abort or time-out with the channel a whole  ``lead_abort_stale``,
+packet ahead, stale y packet after it       ``lead_timeout_stale``
+every register request that meets, at the   ``reg_meet``
+meeting cycle and on either side of it
+RING_TAIL written during a descriptor fetch ``reg_meet``
+ring moved between rings, RING_SIZE = 0     ``ring_change``
+every descriptor field out of range         ``fuzz``
+every stream fault kind on both streams     ``fuzz``
+abort, reset, fetch and status-write errors ``fuzz``, ``fuzz_quick``
+and time-out at random points
 vote tie, 256-QAM beside a QPSK interferer  not reached: interference mode is not built
 =========================================== =========================================

@@ -977,6 +977,11 @@ task automatic test_ber();
   if (ratio > 1.25) fail($sformatf("BER ratio %0.4f above 1.25", ratio));
 endtask
 
+`include "tb_top_health.svh"
+`include "tb_top_lead.svh"
+`include "tb_top_fuzz.svh"
+`include "tb_top_regs.svh"
+
 task automatic run_test(string name);
   case (name)
     "smoke", "rand_init": test_smoke();
@@ -1005,6 +1010,17 @@ task automatic run_test(string name);
     "reset_traffic": test_reset_traffic();
     "slot", "slot_cap": test_slot(name == "slot_cap");
     "ber": test_ber();
+    "counters": test_counters();
+    "counters_sat": test_counters_sat();
+    "lead_ahead": test_lead_ahead();
+    "lead_bound": test_lead_bound();
+    "lead_past": test_lead_past();
+    "lead_abort_stale": test_lead_abort_stale();
+    "lead_timeout_stale": test_lead_timeout_stale();
+    "fuzz": test_fuzz(2000);
+    "fuzz_quick": test_fuzz(150);
+    "reg_meet": test_reg_meet();
+    "ring_change": test_ring_change();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,1256 @@
+// Fuzz test of tb_top: random jobs, faults and events against the job-level model
+
+localparam int FUZZ_TIMEOUT = 1000;
+localparam int FUZZ_STALL = FUZZ_TIMEOUT + 400;
+localparam longint FUZZ_BATCH_LIMIT = 400_000;
+localparam int FUZZ_MAX_DUMPS = 12;
+
+typedef struct {
+  logic [AXIS_W-1:0] data;
+  logic [AXIS_BYTES-1:0] keep;
+  logic [AXIS_LLRS-1:0] user;
+  logic last;
+} fuzz_beat_t;
+
+typedef fuzz_beat_t fuzz_packet_t[$];
+
+// One run of a descriptor through the block
+class fuzz_run;
+  tb_job job;
+  int model_index;
+  int ring_index;
+  logic [AXI_ADDR_W-1:0] ring_base;
+  bit tb_reject;
+  bit rerun;
+  string faults = "";
+  logic [31:0] desc[16];
+
+  // packets as sent, with stale or newer packets ahead of the job's own
+  beat_t chan_before[$];
+  beat_t rx_before[$];
+  beat_t chan_clean[$];
+  beat_t rx_clean[$];
+
+  // what the stimulus says about each RE
+  bit framing;
+  bit must_erase[];
+  bit shifted[];
+  bit damaged;
+  bit chan_touched;
+  bit rx_touched;
+  int stall_unit = -1;
+  bit timeout_declared;
+
+  // results
+  bit has_write;
+  logic [127:0] status;
+  logic [1:0] resp;
+  bit failed;
+endclass
+
+fuzz_run fuzz_runs[$];
+int fuzz_next_check = 0;
+int fuzz_status_ptr = 0;
+int fuzz_log_pos = 0;
+int fuzz_sink_pos = 0;
+fuzz_beat_t fuzz_open[$];
+fuzz_packet_t fuzz_packets[$];
+bit fuzz_feed = 0;
+logic [AXI_ADDR_W-1:0] fuzz_ring_base = RING_BASE;
+int fuzz_ring_size = RING_SIZE;
+bit fuzz_trace = 0;
+bit fuzz_abort_written = 0;
+// service timing draws apart from the stimulus, so that a change of timing
+// leaves the jobs of a seed as they were
+tb_rng fuzz_wait_rng;
+
+// Results and event counts
+int fuzz_checked = 0;
+int fuzz_by_code[16];
+int fuzz_hangs = 0;
+int fuzz_unflagged = 0;
+int fuzz_abandoned = 0;
+int fuzz_rule_only = 0;
+int fuzz_dumps = 0;
+int fuzz_failed_runs = 0;
+longint fuzz_llrs_compared = 0;
+int fuzz_events[string];
+
+// Input time-out as the interface chapter counts it, seen at the ports. Only
+// one job of a batch stalls, so the count can be given to that job alone.
+int fuzz_idle = 0;
+fuzz_run fuzz_timeout_run = null;
+
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    fuzz_idle = 0;
+  end else if (fuzz_feed) begin
+    bit taken;
+    taken = 0;
+    if (fuzz_trace && s_axis_chan_tvalid && s_axis_chan_tready &&
+        (s_axis_chan_tuser[0] || s_axis_chan_tlast)) begin
+      $display("fuzz %0d: chan beat start %0d last %0d seq %0d", cycle, s_axis_chan_tuser[0],
+               s_axis_chan_tlast, s_axis_chan_tdata[63:48]);
+    end
+    if (fuzz_trace && s_axis_rx_tvalid && s_axis_rx_tready &&
+        (s_axis_rx_tuser[0] || s_axis_rx_tlast)) begin
+      $display("fuzz %0d: rx beat start %0d last %0d seq %0d", cycle, s_axis_rx_tuser[0],
+               s_axis_rx_tlast, s_axis_rx_tuser[16:1]);
+    end
+    if (s_axis_chan_tvalid && s_axis_chan_tready) begin
+      dsd_model_pkg::dsd_model_push_chan(s_axis_chan_tdata, s_axis_chan_tlast, s_axis_chan_tuser);
+      taken = 1;
+    end
+    if (s_axis_rx_tvalid && s_axis_rx_tready) begin
+      dsd_model_pkg::dsd_model_push_rx(s_axis_rx_tdata, s_axis_rx_tlast, s_axis_rx_tuser);
+      taken = 1;
+    end
+    if (taken) begin
+      fuzz_idle = 0;
+    end else if ((s_axis_chan_tready && !s_axis_chan_tvalid) ||
+                 (s_axis_rx_tready && !s_axis_rx_tvalid)) begin
+      fuzz_idle++;
+      if (fuzz_idle == FUZZ_TIMEOUT && fuzz_timeout_run != null) begin
+        dsd_model_pkg::dsd_model_input_timeout(fuzz_timeout_run.model_index);
+        fuzz_timeout_run.timeout_declared = 1;
+        fuzz_timeout_run = null;
+        fuzz_note("input_timeout");
+      end
+    end
+  end
+end
+
+function automatic void fuzz_note(string name);
+  if (fuzz_events.exists(name)) fuzz_events[name]++;
+  else fuzz_events[name] = 1;
+endfunction
+
+function automatic int fuzz_count(string name);
+  return fuzz_events.exists(name) ? fuzz_events[name] : 0;
+endfunction
+
+// Events whose name contains a part, for the data kinds drawn in pairs
+function automatic int fuzz_count_part(string part);
+  int total;
+  total = 0;
+  foreach (fuzz_events[name]) begin
+    for (int i = 0; i + part.len() <= name.len(); i++) begin
+      if (name.substr(i, i + part.len() - 1) == part) begin
+        total += fuzz_events[name];
+        break;
+      end
+    end
+  end
+  return total;
+endfunction
+
+// Descriptor fields
+
+function automatic void fuzz_shape(tb_job job);
+  job.nt = rng.range(1, 4);
+  job.ns = job.nt;
+  job.ni = 0;
+  foreach (job.mod[l]) job.mod[l] = rng.range(0, 3);
+  job.order = rng.range(0, 1);
+  job.cand = rng.range(0, 255);
+  job.sym_count = rng.chance(75) ? 1 : rng.range(2, 4);
+  job.sym_first = rng.chance(10) ? 14 - job.sym_count : rng.range(0, 14 - job.sym_count);
+  job.prb_count = rng.chance(50) ? rng.range(1, 3) : rng.range(1, 8);
+  case (rng.range(
+      0, 9
+  ))
+    0: job.prb_first = 273 - job.prb_count;
+    1: job.prb_first = 0;
+    default: job.prb_first = rng.range(0, 273 - job.prb_count);
+  endcase
+  case (rng.range(
+      0, 9
+  ))
+    0, 1: job.t1 = job.nt;
+    2, 3, 4, 5: job.t1 = rng.range(job.nt, 40);
+    default: job.t1 = rng.range(job.nt, 255);
+  endcase
+  foreach (job.b[l]) job.b[l] = (l < job.nt) ? rng.range(1, 8) : rng.range(0, 15);
+  case (rng.range(
+      0, 9
+  ))
+    0: job.llr_scale = 1;
+    1: job.llr_scale = 255;
+    default: job.llr_scale = rng.range(1, 255);
+  endcase
+  case (rng.range(
+      0, 9
+  ))
+    0: job.lmax = 1;
+    1, 2: job.lmax = rng.range(1, 256);
+    3: job.lmax = 65535;
+    default: job.lmax = rng.range(64, 64 * 64);
+  endcase
+  job.vote_n = rng.range(0, 255);
+  job.vbias = rng.range(0, 255);
+  job.group_prbs = rng.range(0, 511);
+endfunction
+
+// One field out of its range, set after the packets are built so that they
+// keep a sane length whatever the descriptor claims. The last four cases
+// are fields that NI = 0 leaves unused, which must not reject the job.
+function automatic void fuzz_malform(fuzz_run run);
+  tb_job job;
+  string field;
+  job = run.job;
+  case (rng.range(
+      0, 18
+  ))
+    0: begin
+      job.nt = rng.chance(50) ? 0 : rng.range(5, 7);
+      field  = "NT";
+    end
+    1: begin
+      job.ns = (rng.chance(50) || job.nt == 4) ? 0 : rng.range(job.nt + 1, 7);
+      field  = "NS";
+    end
+    2, 3: begin
+      job.ni = rng.range(1, 3);
+      job.ns = (rng.chance(70) && job.nt > job.ni) ? job.nt - job.ni : job.nt;
+      field  = "NI";
+    end
+    4: begin
+      job.t1 = rng.range(0, job.nt - 1);
+      field  = "T1";
+    end
+    5, 6: begin
+      job.b[rng.range(0, job.nt-1)] = rng.chance(30) ? 0 : rng.range(9, 15);
+      field = "B";
+    end
+    7: begin
+      job.llr_scale = 0;
+      field = "LLR_SCALE";
+    end
+    8: begin
+      job.lmax = 0;
+      field = "LMAX";
+    end
+    9: begin
+      job.sym_first = rng.range(14, 15);
+      field = "SYM_FIRST";
+    end
+    10: begin
+      job.sym_count = rng.chance(50) ? 0 : 15;
+      field = "SYM_COUNT";
+    end
+    11: begin
+      job.sym_first = rng.range(1, 13);
+      job.sym_count = rng.range(15 - job.sym_first, 14);
+      field = "SYM_SUM";
+    end
+    12: begin
+      job.prb_first = rng.range(273, 511);
+      field = "PRB_FIRST";
+    end
+    13: begin
+      job.prb_count = rng.chance(50) ? 0 : rng.range(274, 511);
+      field = "PRB_COUNT";
+    end
+    14: begin
+      job.prb_first = rng.range(1, 272);
+      job.prb_count = rng.range(274 - job.prb_first, 273);
+      field = "PRB_SUM";
+    end
+    15: begin
+      job.vote_n = rng.chance(50) ? 0 : rng.range(65, 255);
+      field = "N_UNUSED";
+    end
+    16: begin
+      job.group_prbs = rng.chance(50) ? 0 : rng.range(274, 511);
+      field = "G_UNUSED";
+    end
+    17: begin
+      job.cand = 0;
+      field = "CAND_UNUSED";
+    end
+    default: begin
+      if (job.nt < 4) job.b[3] = rng.chance(50) ? 0 : rng.range(9, 15);
+      field = "B_UNUSED";
+    end
+  endcase
+  fuzz_note({"desc_", field});
+  run.faults = {run.faults, " desc:", field};
+endfunction
+
+// Channel and samples, with the corner cases of the input side
+function automatic void fuzz_data(fuzz_run run);
+  tb_job job;
+  real   col_amp[MAX_LAYERS];
+  real   amp;
+  real   snr;
+  string kind;
+  job = run.job;
+  amp = 200.0 + 3000.0 * rng.uniform();
+  snr = 35.0 * rng.uniform();
+  foreach (col_amp[l]) col_amp[l] = amp;
+  kind = "plain";
+  case (rng.range(
+      0, 19
+  ))
+    0, 1: begin
+      col_amp[rng.range(0, job.nt-1)] = 0.0;
+      kind = "zero_column";
+    end
+    2: begin
+      col_amp[rng.range(0, job.nt-1)] = 0.5 + 2.0 * rng.uniform();
+      kind = "tiny_column";
+    end
+    3: begin
+      foreach (col_amp[l]) col_amp[l] = 8000.0 + 20000.0 * rng.uniform();
+      snr  = 40.0;
+      kind = "huge_channel";
+    end
+    default: ;
+  endcase
+  job.generate_random(rng, snr, col_amp, rng.chance(30) ? 0.9 * rng.uniform() : 0.0);
+  case (rng.range(
+      0, 11
+  ))
+    0: begin
+      for (int p = 0; p < job.num_prbs(); p++) if (rng.chance(50)) job.sigma2[p] = 0;
+      kind = {kind, "+sigma0"};
+    end
+    1: begin
+      for (int p = 0; p < job.num_prbs(); p++) if (rng.chance(50)) job.sat[p] = 1;
+      kind = {kind, "+saturated"};
+    end
+    2: begin
+      foreach (job.sigma2[p]) job.sigma2[p] = rng.range(1, 3);
+      kind = {kind, "+tiny_sigma2"};
+    end
+    3: begin
+      foreach (job.sigma2[p]) job.sigma2[p] = 32'hFFFF_FFFF;
+      kind = {kind, "+huge_sigma2"};
+    end
+    default: ;
+  endcase
+  fuzz_note({"data_", kind});
+  run.faults = {run.faults, " data:", kind};
+  job.build_packets();
+endfunction
+
+// A fault on one input packet of the job. Faults that leave the job waiting
+// for a later start bit are drawn only when a later job of the batch follows.
+function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, bit boundary_ok);
+  tb_job job;
+  beat_t pkt[$];
+  int size;
+  int prbs;
+  int choice;
+  int k;
+  string name;
+  job    = run.job;
+  pkt    = chan ? job.chan_pkt : job.rx_pkt;
+  size   = pkt.size();
+  prbs   = job.num_prbs();
+  k      = rng.range(1, size - 1);
+  choice = rng.range(0, has_next ? 12 : 8);
+  if ((choice == 3 || choice == 7) && chan && prbs < 2) choice = 1;
+  if (choice == 4 && size < 3) choice = 1;
+  case (choice)
+    0: begin
+      while (pkt.size() > k) void'(pkt.pop_back());
+      pkt[k-1].last = 1;
+      name = "short";
+    end
+    1: begin
+      int extra;
+      extra = rng.range(1, 6);
+      pkt[size-1].last = 0;
+      for (int i = 0; i < extra; i++) begin
+        beat_t copy;
+        copy = pkt[rng.range(1, size-1)];
+        copy.last = (i == extra - 1);
+        pkt.push_back(copy);
+      end
+      name = "long";
+    end
+    2: begin
+      pkt[k-1].last = 1;
+      name = "extra_tlast";
+    end
+    3: begin
+      // a start bit inside the packet with this job's own number, so that
+      // the rest is a stale packet for the next job
+      if (chan) k = rng.range(1, prbs - 1) * BEATS_PER_PRB;
+      else pkt[k].user[16:1] = 16'(job.seq);
+      pkt[k].user[0] = 1'b1;
+      name = "extra_start";
+    end
+    4: begin
+      k = rng.range(1, size - 2);
+      pkt.delete(k);
+      name = "drop_beat";
+    end
+    5: begin
+      beat_t copy;
+      copy = pkt[k];
+      copy.last = 0;
+      pkt.insert(k, copy);
+      name = "dup_beat";
+    end
+    6, 7: begin
+      if (!chan) begin
+        name = "stale_copy";
+      end else if (choice == 7) begin
+        pkt[rng.range(1, prbs-1)*BEATS_PER_PRB].user[1] = 1'b0;
+        name = "header_clear";
+      end else begin
+        pkt[rng.range(1, BEATS_PER_PRB-1)+BEATS_PER_PRB*rng.range(0, prbs-1)].user[1] = 1'b1;
+        name = "header_set";
+      end
+    end
+    8: name = "stale_copy";
+    9: begin
+      pkt.delete();
+      run.framing = 1;
+      name = "lost";
+    end
+    10: begin
+      pkt[size-1].last = 0;
+      name = "lost_tlast";
+    end
+    11: begin
+      pkt[0].user[0] = 1'b0;
+      run.framing = 1;
+      name = "lost_start";
+    end
+    default: begin
+      int age;
+      age = rng.chance(30) ? 16 : rng.range(16, 32751);
+      if (boundary_ok && rng.chance(20)) age = 32767;
+      if (chan) pkt[0].data[63:48] = 16'(job.seq - age);
+      else pkt[0].user[16:1] = 16'(job.seq - age);
+      run.framing = 1;
+      name = "stale_own";
+    end
+  endcase
+  if (chan) run.chan_touched = 1;
+  else run.rx_touched = 1;
+  if (name == "stale_copy") begin
+    beat_t copy[$];
+    int age;
+    // At least the batch size old, so that no earlier job of the batch can
+    // take it for its own. The half-range boundary is drawn only where no
+    // abort can leave the packet to a later job, for which it is newer.
+    age = rng.range(16, 32751);
+    if (boundary_ok && rng.chance(20)) age = 32767;
+    copy = chan ? job.chan_pkt : job.rx_pkt;
+    if (chan) copy[0].data[63:48] = 16'(job.seq - age);
+    else copy[0].user[16:1] = 16'(job.seq - age);
+    if (chan) run.chan_before = copy;
+    else run.rx_before = copy;
+  end else begin
+    run.damaged = 1;
+    if (chan) job.chan_pkt = pkt;
+    else job.rx_pkt = pkt;
+  end
+  fuzz_note({chan ? "chan_" : "rx_", name});
+  run.faults = {run.faults, chan ? " chan:" : " rx:", name};
+endfunction
+
+// A newer packet ahead of job j: a copy of job j+d's own packet, so jobs j
+// to j+d-1 end as FRAMING_ERROR and job j+d takes the copy as its own
+function automatic void fuzz_newer(fuzz_run batch[$], int j, bit chan);
+  int d;
+  d = rng.range(1, 2);
+  if (j + d >= batch.size()) return;
+  for (int i = j; i <= j + d; i++) begin
+    if (chan ? batch[i].chan_touched : batch[i].rx_touched) return;
+  end
+  for (int i = j; i <= j + d; i++) begin
+    if (chan) batch[i].chan_touched = 1;
+    else batch[i].rx_touched = 1;
+  end
+  if (chan) batch[j].chan_before = batch[j+d].chan_clean;
+  else batch[j].rx_before = batch[j+d].rx_clean;
+  for (int i = j; i < j + d; i++) begin
+    batch[i].framing = 1;
+    batch[i].damaged = 1;
+    foreach (batch[i].must_erase[r]) begin
+      batch[i].must_erase[r] = 1;
+      batch[i].shifted[r] = 0;
+    end
+    batch[i].faults = {batch[i].faults, chan ? " chan:" : " rx:", $sformatf("newer%0d", d)};
+  end
+  fuzz_note($sformatf("%s_newer%0d", chan ? "chan" : "rx", d));
+endfunction
+
+// REs that the stimulus itself says must be erased, and REs whose input was
+// shifted by a lost or doubled beat, which only the status code can report
+function automatic void fuzz_mark(fuzz_run run);
+  tb_job job;
+  int res;
+  int chan_taken;
+  int rx_taken;
+  job = run.job;
+  res = job.num_res();
+  run.must_erase = new[res];
+  run.shifted = new[res];
+  foreach (run.must_erase[r]) begin
+    run.must_erase[r] = run.framing;
+    run.shifted[r] = 0;
+  end
+
+  // beats of each packet taken before it ends or is found misframed
+  chan_taken = 0;
+  for (int i = 0; i < job.chan_pkt.size() && i < job.num_prbs() * BEATS_PER_PRB; i++) begin
+    if (i > 0 && job.chan_pkt[i].user[0]) break;
+    if (job.chan_pkt[i].user[1] != (i % BEATS_PER_PRB == 0)) break;
+    chan_taken++;
+    if (job.chan_pkt[i].last) break;
+  end
+  rx_taken = 0;
+  for (int i = 0; i < job.rx_pkt.size() && i < res; i++) begin
+    if (i > 0 && job.rx_pkt[i].user[0]) break;
+    rx_taken++;
+    if (job.rx_pkt[i].last) break;
+  end
+  mark_weak_columns(job);
+  for (int g = 0; g < job.num_prbs() * GROUPS_PER_PRB; g++) begin
+    int unit;
+    int header;
+    int last_beat;
+    bit group_shifted;
+    unit = g / GROUPS_PER_PRB;
+    last_beat = unit * BEATS_PER_PRB + 1 + NUM_RX * (g % GROUPS_PER_PRB) + NUM_RX - 1;
+    group_shifted = 0;
+    if (last_beat < chan_taken) begin
+      header = unit * BEATS_PER_PRB;
+      if (job.chan_pkt[header].data[32:0] != run.chan_clean[header].data[32:0]) group_shifted = 1;
+      for (int b = last_beat - NUM_RX + 1; b <= last_beat; b++) begin
+        if (job.chan_pkt[b].data != run.chan_clean[b].data) group_shifted = 1;
+      end
+    end
+    for (int s = 0; s < GROUP_RES; s++) begin
+      int re;
+      re = g * GROUP_RES + s;
+      if (last_beat >= chan_taken || re >= rx_taken) begin
+        run.must_erase[re] = 1;
+      end else if (group_shifted || job.rx_pkt[re].data != run.rx_clean[re].data) begin
+        run.shifted[re] = 1;
+      end else if (job.erase_missing[re] || job.sigma2[unit] == 0 || job.sat[unit]) begin
+        run.must_erase[re] = 1;
+      end
+    end
+  end
+endfunction
+
+// Erasures of a declared time-out, known only once the ports have shown it
+function automatic void fuzz_mark_timeout(fuzz_run run);
+  if (!run.timeout_declared || run.stall_unit < 1) return;
+  run.damaged = 1;
+  for (int re = run.stall_unit * RES_PER_PRB; re < run.job.num_res(); re++) begin
+    run.must_erase[re] = 1;
+    run.shifted[re] = 0;
+  end
+endfunction
+
+function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit boundary_ok);
+  fuzz_run run;
+  tb_job   job;
+  run = new();
+  job = new_job();
+  run.job = job;
+  fuzz_shape(job);
+  fuzz_data(run);
+  run.chan_clean = job.chan_pkt;
+  run.rx_clean   = job.rx_pkt;
+  if (stall && job.num_prbs() > 1) begin
+    run.stall_unit = rng.range(1, job.num_prbs() - 1);
+    job.chan_pkt[run.stall_unit*BEATS_PER_PRB].delay = FUZZ_STALL;
+    job.rx_pkt[run.stall_unit*RES_PER_PRB].delay = FUZZ_STALL;
+    run.faults = {run.faults, $sformatf(" stall:unit%0d", run.stall_unit)};
+    fuzz_note("stall");
+  end else if (faults_allowed && rng.chance(35)) begin
+    bit chan;
+    chan = rng.chance(50);
+    fuzz_stream_fault(run, chan, has_next, boundary_ok);
+    if (rng.chance(15)) fuzz_stream_fault(run, !chan, has_next, boundary_ok);
+  end
+  fuzz_mark(run);
+  if (rng.chance(22)) fuzz_malform(run);
+  run.tb_reject = job.fields_bad();
+  return run;
+endfunction
+
+// Descriptor into the ring and the model, packets to the sources
+function automatic void fuzz_submit(fuzz_run run, bit reserved_bits);
+  tb_job job;
+  logic [AXI_ADDR_W-1:0] addr;
+  bit [DESC_W-1:0] desc;
+  job = run.job;
+  job.encode();
+  foreach (run.desc[w]) run.desc[w] = job.desc_words[w];
+  if (reserved_bits) begin
+    run.desc[0][31:16] = 16'(rng.next32());
+    run.desc[1] |= rng.next32() & 32'h0000_EC88;
+    run.desc[2][31:26] = 6'(rng.next32());
+    run.desc[5][31:9]  = 23'(rng.next32());
+    for (int w = 6; w < 16; w++) run.desc[w] = rng.next32();
+    fuzz_note("reserved_bits");
+  end
+  run.ring_index = tail;
+  run.ring_base = fuzz_ring_base;
+  addr = fuzz_ring_base + AXI_ADDR_W'(64 * tail);
+  for (int beat = 0; beat < DESC_BEATS; beat++) begin
+    u_mem.write_word(addr + AXI_ADDR_W'(16 * beat), {
+                     run.desc[4*beat+3], run.desc[4*beat+2], run.desc[4*beat+1], run.desc[4*beat]});
+  end
+  tail = (tail + 1) % fuzz_ring_size;
+  fuzz_push_run(run);
+  if (fuzz_trace) begin
+    $display("fuzz %0d: job %0d ring %0d run %0d word2 %h:%s", cycle, job.seq, run.ring_index,
+             run.model_index, run.desc[2], run.faults);
+  end
+endfunction
+
+function automatic void fuzz_push_run(fuzz_run run);
+  bit [DESC_W-1:0] desc;
+  foreach (run.desc[w]) desc[32*w+:32] = run.desc[w];
+  dsd_model_pkg::dsd_model_push_desc(desc);
+  run.model_index = fuzz_runs.size();
+  fuzz_runs.push_back(run);
+  foreach (run.chan_before[i]) u_chan.push(run.chan_before[i]);
+  foreach (run.job.chan_pkt[i]) u_chan.push(run.job.chan_pkt[i]);
+  foreach (run.rx_before[i]) u_rx.push(run.rx_before[i]);
+  foreach (run.job.rx_pkt[i]) u_rx.push(run.job.rx_pkt[i]);
+endfunction
+
+// Outputs
+
+function automatic void fuzz_collect();
+  while (fuzz_sink_pos < u_sink.beats.size()) begin
+    fuzz_beat_t beat;
+    beat.data = u_sink.beats[fuzz_sink_pos].data;
+    beat.keep = u_sink.beats[fuzz_sink_pos].keep;
+    beat.user = u_sink.beats[fuzz_sink_pos].user;
+    beat.last = u_sink.beats[fuzz_sink_pos].last;
+    fuzz_sink_pos++;
+    fuzz_open.push_back(beat);
+    if (beat.last) begin
+      fuzz_packets.push_back(fuzz_open);
+      fuzz_open.delete();
+    end
+  end
+  while (fuzz_log_pos < u_mem.write_log.size()) begin
+    fuzz_run run;
+    logic [AXI_ADDR_W-1:0] addr;
+    addr = u_mem.write_log[fuzz_log_pos].addr;
+    if (fuzz_status_ptr >= fuzz_runs.size()) begin
+      fail($sformatf("status write to %h with no job left", addr));
+      fuzz_log_pos++;
+      continue;
+    end
+    run = fuzz_runs[fuzz_status_ptr];
+    if (addr != run.ring_base + AXI_ADDR_W'(64 * run.ring_index + STATUS_OFFSET)) begin
+      fail($sformatf(
+           "job %0d: status write to %h, expected ring entry %0d", run.job.seq, addr, run.ring_index
+           ));
+    end
+    run.has_write = 1;
+    run.status = u_mem.write_log[fuzz_log_pos].data;
+    run.resp = u_mem.write_log[fuzz_log_pos].resp;
+    if (fuzz_trace) begin
+      $display(
+          "fuzz %0d: status of job %0d written at %0d: code %0d, %0d REs, %0d erased, resp %0d",
+          cycle, run.job.seq, u_mem.write_log[fuzz_log_pos].cycle, run.status[3:0],
+          run.status[63:32], run.status[95:64], run.resp);
+    end
+    fuzz_log_pos++;
+    fuzz_status_ptr++;
+  end
+endfunction
+
+// Kept LLRs and their erasure flags of a packet, in order
+function automatic void fuzz_flatten(fuzz_packet_t packet, ref logic [7:0] llr[$], ref bit flag[$],
+                                     output bit keep_error, output bit zero_close);
+  keep_error = 0;
+  zero_close = 0;
+  foreach (packet[b]) begin
+    int kept;
+    kept = 0;
+    for (int i = 0; i < AXIS_BYTES; i++) begin
+      if (packet[b].keep[i]) begin
+        if (kept != i) keep_error = 1;
+        kept++;
+        llr.push_back(packet[b].data[8*i+:8]);
+        flag.push_back(packet[b].user[i]);
+      end
+    end
+    if (!packet[b].last && kept != AXIS_BYTES) keep_error = 1;
+    if (packet[b].last && kept == 0) begin
+      zero_close = 1;
+      if (packet[b].user != 0) keep_error = 1;
+    end
+  end
+endfunction
+
+function automatic void fuzz_model_llrs(int index, ref logic [7:0] llr[$], ref bit flag[$]);
+  int beats;
+  beats = dsd_model_pkg::dsd_model_out_beats(index);
+  for (int b = 0; b < beats; b++) begin
+    bit [AXIS_W-1:0] data;
+    bit [AXIS_BYTES-1:0] keep;
+    bit [AXIS_LLRS-1:0] user;
+    bit last;
+    dsd_model_pkg::dsd_model_out_beat(index, b, data, keep, user, last);
+    for (int i = 0; i < AXIS_BYTES; i++) begin
+      if (keep[i]) begin
+        llr.push_back(data[8*i+:8]);
+        flag.push_back(user[i]);
+      end
+    end
+  end
+endfunction
+
+function automatic void fuzz_dump(fuzz_run run, string what, logic [7:0] got[$], bit got_flag[$],
+                                  logic [7:0] expected[$], bit expected_flag[$], int re);
+  string line;
+  int count;
+  if (!run.failed) fuzz_failed_runs++;
+  run.failed = 1;
+  fail($sformatf(
+       "job %0d (ring %0d, run %0d): %s", run.job.seq, run.ring_index, run.model_index, what));
+  if (fuzz_dumps >= FUZZ_MAX_DUMPS) return;
+  fuzz_dumps++;
+  $display("  faults:%s%s", run.faults, run.rerun ? " rerun" : "");
+  line = "";
+  for (int w = 0; w < 6; w++) line = {line, $sformatf(" %08h", run.desc[w])};
+  $display("  descriptor words 0-5:%s", line);
+  $display("  status %h", run.status);
+  if (re < 0) return;
+  count = run.job.llrs_per_re();
+  line  = "";
+  for (int i = re * count; i < (re + 1) * count && i < got.size(); i++)
+  line = {line, $sformatf(" %0d%s", $signed(got[i]), got_flag[i] ? "e" : "")};
+  $display("  RE %0d got     :%s", re, line);
+  line = "";
+  for (int i = re * count; i < (re + 1) * count && i < expected.size(); i++)
+  line = {line, $sformatf(" %0d%s", $signed(expected[i]), expected_flag[i] ? "e" : "")};
+  $display("  RE %0d expected:%s", re, line);
+endfunction
+
+// REs the stimulus says are corrupt, counted when they leave unflagged
+function automatic void fuzz_count_unflagged(fuzz_run run, logic [7:0] got[$], bit got_flag[$],
+                                             int code);
+  int count;
+  int bad;
+  count = run.job.llrs_per_re();
+  bad   = 0;
+  for (int re = 0; re < got.size() / count && re < run.must_erase.size(); re++) begin
+    for (int i = re * count; i < (re + 1) * count; i++) begin
+      if (got_flag[i]) continue;
+      if (run.must_erase[re]) bad++;
+      else if (run.shifted[re] && (code == STATUS_OK)) bad++;
+    end
+  end
+  if (run.damaged && code == STATUS_OK && !run.tb_reject) begin
+    fuzz_dump(run, "input was damaged but the code is OK", got, got_flag, got, got_flag, -1);
+  end
+  if (bad > 0) begin
+    fuzz_unflagged += bad;
+    fuzz_dump(run, $sformatf("%0d LLRs of corrupted REs left unflagged", bad), got, got_flag, got,
+              got_flag, -1);
+  end
+endfunction
+
+function automatic bit fuzz_pop_packet(fuzz_run run, output fuzz_packet_t packet);
+  if (fuzz_packets.size() == 0) begin
+    fuzz_dump(run, "LLR packet missing", {}, {}, {}, {}, -1);
+    return 0;
+  end
+  packet = fuzz_packets.pop_front();
+  return 1;
+endfunction
+
+// A run that completed by itself: status and packet as the model says
+function automatic void fuzz_check_exact(fuzz_run run, int mask, bit [127:0] record);
+  int code;
+  int beats;
+  fuzz_packet_t packet;
+  logic [7:0] got[$];
+  bit got_flag[$];
+  logic [7:0] expected[$];
+  bit expected_flag[$];
+  bit keep_error;
+  bit zero_close;
+  code = int'(run.status[3:0]);
+  if (!mask[code]) begin
+    fuzz_dump(run, $sformatf("code %0d, the model allows %b", code, mask[6:0]), {}, {}, {}, {}, -1);
+  end
+  if (run.tb_reject != (mask == (1 << STATUS_FIELD_ERROR))) begin
+    fuzz_dump(run, $sformatf(
+              "field checks: testbench rejects %0d, model mask %b", run.tb_reject, mask[6:0]), {},
+              {}, {}, {}, -1);
+  end
+  if (run.status[127:4] != record[127:4]) begin
+    fuzz_dump(run, $sformatf("status record %h, model %h", run.status, record), {}, {}, {}, {}, -1);
+  end
+  beats = dsd_model_pkg::dsd_model_out_beats(run.model_index);
+  if (beats < 0) return;
+  if (!fuzz_pop_packet(run, packet)) return;
+  fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
+  fuzz_model_llrs(run.model_index, expected, expected_flag);
+  if (keep_error || zero_close || packet.size() != beats) begin
+    fuzz_dump(run, $sformatf(
+              "packet of %0d beats (keep error %0d, empty close %0d), model %0d",
+              packet.size(),
+              keep_error,
+              zero_close,
+              beats
+              ), {}, {}, {}, {}, -1);
+  end
+  if (got.size() != expected.size()) begin
+    fuzz_dump(run, $sformatf("%0d LLRs, model %0d", got.size(), expected.size()), {}, {}, {}, {},
+              -1);
+  end else begin
+    int count;
+    count = run.job.llrs_per_re();
+    fuzz_llrs_compared += got.size();
+    for (int i = 0; i < got.size(); i++) begin
+      if (got[i] != expected[i] || got_flag[i] != expected_flag[i]) begin
+        fuzz_dump(run, $sformatf("LLR %0d differs from the model", i), got, got_flag, expected,
+                  expected_flag, i / count);
+        break;
+      end
+    end
+  end
+  fuzz_count_unflagged(run, got, got_flag, code);
+endfunction
+
+// A run ended by an abort: a prefix of the model's REs, then erasures only
+function automatic void fuzz_check_aborted(fuzz_run run, int mask, bit [127:0] record);
+  int output_res;
+  int erased_res;
+  int count;
+  int res;
+  int erased;
+  bit tail_erased;
+  fuzz_packet_t packet;
+  logic [7:0] got[$];
+  bit got_flag[$];
+  logic [7:0] expected[$];
+  bit expected_flag[$];
+  bit keep_error;
+  bit zero_close;
+  output_res = int'(run.status[63:32]);
+  erased_res = int'(run.status[95:64]);
+  if (!run.status[8] || run.status[31:16] != 16'(run.job.seq) || run.status[127:96] != 0 ||
+      run.status[7:4] != 0 || run.status[15:9] != 0) begin
+    fuzz_dump(run, "malformed status record of an aborted job", {}, {}, {}, {}, -1);
+  end
+  if (output_res == 0) begin
+    if (erased_res != 0) fuzz_dump(run, "aborted: erased REs without output", {}, {}, {}, {}, -1);
+    return;
+  end
+  if (run.tb_reject) begin
+    fuzz_dump(run, "aborted rejected job reports output", {}, {}, {}, {}, -1);
+    return;
+  end
+  if (!fuzz_pop_packet(run, packet)) return;
+  fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
+  if (mask != 0) fuzz_model_llrs(run.model_index, expected, expected_flag);
+  else fuzz_rule_only++;
+  count = run.job.llrs_per_re();
+  res   = got.size() / count;
+  if (keep_error || got.size() % count != 0 || res > run.job.num_res() || res != output_res) begin
+    fuzz_dump(run, $sformatf(
+              "aborted packet: %0d LLRs, OUTPUT_RES %0d, keep error %0d",
+              got.size(),
+              output_res,
+              keep_error
+              ), {}, {}, {}, {}, -1);
+    return;
+  end
+  erased = 0;
+  tail_erased = 0;
+  for (int re = 0; re < res; re++) begin
+    bit all_flag;
+    bit none_flag;
+    bit all_zero;
+    bit same;
+    all_flag = 1;
+    none_flag = 1;
+    all_zero = 1;
+    same = (expected.size() >= (re + 1) * count);
+    for (int i = re * count; i < (re + 1) * count; i++) begin
+      if (got_flag[i]) none_flag = 0;
+      else all_flag = 0;
+      if (got[i] != 0) all_zero = 0;
+      if (same && (got[i] != expected[i] || got_flag[i] != expected_flag[i])) same = 0;
+    end
+    if (all_flag) erased++;
+    if (same) fuzz_llrs_compared += count;
+    if (all_flag && all_zero) begin
+      if (expected.size() >= (re + 1) * count && !expected_flag[re*count]) tail_erased = 1;
+    end else if (!none_flag || tail_erased || (mask != 0 && !same)) begin
+      fuzz_dump(run, $sformatf("aborted packet RE %0d is neither the model's nor an erasure", re),
+                got, got_flag, expected, expected_flag, re);
+      break;
+    end
+  end
+  if (erased != erased_res) begin
+    fuzz_dump(run, $sformatf("aborted: ERASED_RES %0d, packet has %0d", erased_res, erased), {}, {},
+              {}, {}, -1);
+  end
+  fuzz_count_unflagged(run, got, got_flag, STATUS_ABORTED);
+endfunction
+
+// Check every run whose status and model result are known, in ring order.
+// With flush set, what is left is given up (reset) or checked by rule.
+function automatic void fuzz_progress(bit flush);
+  fuzz_collect();
+  void'(dsd_model_pkg::dsd_model_run());
+  while (fuzz_next_check < fuzz_runs.size()) begin
+    fuzz_run run;
+    bit [127:0] record;
+    int mask;
+    int code;
+    run = fuzz_runs[fuzz_next_check];
+    if (!run.has_write) break;
+    mask = dsd_model_pkg::dsd_model_job_status(run.model_index, record);
+    code = int'(run.status[3:0]);
+    fuzz_mark_timeout(run);
+    if (code == STATUS_ABORTED) begin
+      if (mask == 0 && !flush) break;
+      fuzz_check_aborted(run, mask, record);
+    end else if (mask == 0) begin
+      if (!flush) break;
+      fuzz_dump(run, $sformatf("completed with code %0d but the model cannot decide it", code), {},
+                {}, {}, {}, -1);
+    end else begin
+      fuzz_check_exact(run, mask, record);
+    end
+    if (run.resp != 2'b00) fuzz_note("failed_status_write_checked");
+    fuzz_by_code[code]++;
+    fuzz_checked++;
+    fuzz_next_check++;
+  end
+  if (flush) begin
+    fuzz_abandoned += fuzz_runs.size() - fuzz_next_check;
+    fuzz_next_check = fuzz_runs.size();
+  end
+endfunction
+
+// Events during a batch
+
+task automatic fuzz_serve_irq();
+  logic [31:0] status;
+  logic [31:0] ctrl;
+  reg_read(REG_IRQ_STATUS, status);
+  if (status == 0) return;
+  irq_seen |= int'(status);
+  reg_write(REG_IRQ_STATUS, status);
+  if (status[IRQ_ABORT_DONE]) begin
+    reg_expect(REG_CTRL, 32'h3, 32'h0, "CTRL after ABORT_DONE");
+  end
+  if (status[IRQ_BUS_ERROR]) begin
+    // a later CTRL write of the abort sets ENABLE again, so check only without one
+    reg_read(REG_CTRL, ctrl);
+    if (ctrl[0] && !fuzz_abort_written) fail("CTRL.ENABLE still set after a bus error");
+    // A failed status write: the job runs again and needs its packets again.
+    // Its input may then be taken differently, so only the model judges it.
+    fuzz_collect();
+    for (int i = 0; i < fuzz_runs.size(); i++) begin
+      fuzz_run run;
+      run = fuzz_runs[i];
+      if (run.has_write && run.resp != 2'b00 && !run.rerun) begin
+        fuzz_run again;
+        run.rerun = 1;
+        again = new();
+        again.job = run.job;
+        again.ring_index = run.ring_index;
+        again.ring_base = run.ring_base;
+        again.desc = run.desc;
+        again.chan_before = run.chan_before;
+        again.rx_before = run.rx_before;
+        again.tb_reject = run.tb_reject;
+        again.must_erase = new[run.must_erase.size()];
+        again.shifted = new[run.shifted.size()];
+        again.faults = run.faults;
+        again.rerun = 1;
+        fuzz_push_run(again);
+      end
+    end
+  end
+  if (status[IRQ_ABORT_DONE] || status[IRQ_BUS_ERROR]) reg_write(REG_CTRL, 32'h1);
+endtask
+
+task automatic fuzz_abort();
+  logic [31:0] ctrl;
+  fuzz_abort_written = 1;
+  if (fuzz_trace) $display("fuzz %0d: abort", cycle);
+  reg_write(REG_CTRL, 32'h3);
+  reg_read(REG_CTRL, ctrl);
+  // an abort with an empty table is ignored and leaves ENABLE set
+  if (ctrl[1:0] == 2'b01) fuzz_note("abort_ignored");
+  else fuzz_note("abort");
+endtask
+
+// Reset of the block and of every peer, then an access in the first cycle
+task automatic fuzz_reset(string why);
+  logic [31:0] data;
+  if (fuzz_trace) $display("fuzz %0d: %s", cycle, why);
+  rst_n <= 0;
+  wait_cycles(rng.range(2, 8));
+  fuzz_progress(1);
+  u_sink.beats.delete();
+  fuzz_sink_pos = 0;
+  fuzz_open.delete();
+  fuzz_packets.delete();
+  u_mem.read_error.delete();
+  u_mem.write_error.delete();
+  fuzz_timeout_run = null;
+  dsd_model_pkg::dsd_model_reset();
+  dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
+  fuzz_runs.delete();
+  fuzz_next_check = 0;
+  fuzz_status_ptr = 0;
+  fuzz_log_pos = u_mem.write_log.size();
+  tail = 0;
+  fuzz_note(why);
+  @(negedge clk);
+  rst_n <= 1;
+  #1;
+  u_axil.read(REG_ID, data);
+  if (data != DSD_ID_VALUE) fail($sformatf("ID reads %h in the first cycle after reset", data));
+  configure();
+endtask
+
+task automatic fuzz_batch(int count, bit final_batch);
+  fuzz_run batch[$];
+  int stall_index;
+  bit do_abort;
+  bit do_reset;
+  bit do_fetch_error;
+  bit do_write_error;
+  bit split;
+  int split_at;
+  longint start;
+  longint abort_at;
+  longint reset_at;
+  logic [31:0] head;
+  logic [31:0] status;
+
+  head = '0;
+  fuzz_abort_written = 0;
+  backpressure(rng.range(0, 6) * 5);
+  do_abort = !final_batch && rng.chance(12);
+  do_reset = !final_batch && !do_abort && rng.chance(5);
+  do_fetch_error = !final_batch && rng.chance(8);
+  do_write_error = !final_batch && !do_abort && rng.chance(7);
+  stall_index = (!do_abort && rng.chance(12)) ? rng.range(0, count - 1) : -1;
+
+  // ILL_COND may change only while the ring is idle and disabled
+  if (rng.chance(8)) begin
+    reg_write(REG_CTRL, 32'h0);
+    ill_cond = rng.chance(50) ? 16 : rng.range(0, 1024);
+    reg_write(REG_ILL_COND, 32'(ill_cond));
+    dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
+    fuzz_note("ill_cond_change");
+  end
+  reg_write(REG_CTRL, 32'h1);
+
+  for (int i = 0; i < count; i++) begin
+    bit faults_allowed;
+    faults_allowed = (stall_index < 0 || i > stall_index);
+    batch.push_back(fuzz_make(i < count - 1, i == stall_index, faults_allowed, !do_abort));
+  end
+  for (int i = 0; i < count - 1; i++) begin
+    if ((stall_index < 0 || i > stall_index) && rng.chance(5)) fuzz_newer(batch, i, rng.chance(50));
+  end
+  if (do_write_error && batch[count-1].stall_unit < 0) begin
+    u_mem.write_error[u_mem.writes_started+count-1] = rng.chance(50) ? 2'b10 : 2'b11;
+    fuzz_note("status_write_error");
+  end
+  if (do_fetch_error) begin
+    u_mem.read_error[u_mem.reads_started+rng.range(0, count-1)] = rng.chance(50) ? 2'b10 : 2'b11;
+    u_mem.read_error_beat = rng.range(0, DESC_BEATS - 1);
+    fuzz_note("fetch_error");
+  end
+
+  split = (count > 1) && rng.chance(30);
+  split_at = split ? rng.range(1, count - 1) : count;
+  for (int i = 0; i < split_at; i++) begin
+    fuzz_submit(batch[i], rng.chance(25));
+    if (i == stall_index) fuzz_timeout_run = batch[i];
+  end
+  kick();
+  start = cycle;
+  if (split) begin
+    wait_cycles(rng.range(0, 150));
+    for (int i = split_at; i < count; i++) begin
+      fuzz_submit(batch[i], rng.chance(25));
+      if (i == stall_index) fuzz_timeout_run = batch[i];
+    end
+    kick();
+    fuzz_note("tail_during_traffic");
+  end
+  abort_at = do_abort ? start + rng.range(0, 250 * count) : -1;
+  reset_at = do_reset ? start + rng.range(20, 300 * count) : -1;
+
+  forever begin
+    if (cycle - start > FUZZ_BATCH_LIMIT) begin
+      fuzz_hangs++;
+      fail($sformatf(
+           "hang: ring head %0d, tail %0d after %0d cycles", head[15:0], tail, FUZZ_BATCH_LIMIT));
+      for (int i = fuzz_next_check; i < fuzz_runs.size(); i++) begin
+        $display("  job %0d ring %0d:%s", fuzz_runs[i].job.seq, fuzz_runs[i].ring_index,
+                 fuzz_runs[i].faults);
+      end
+      fuzz_reset("reset_after_hang");
+      break;
+    end
+    if (reset_at >= 0 && cycle >= reset_at) begin
+      fuzz_reset("reset");
+      break;
+    end
+    if (abort_at >= 0 && cycle >= abort_at) begin
+      abort_at = -1;
+      fuzz_abort();
+    end
+    if (irq) fuzz_serve_irq();
+    reg_read(REG_RING_HEAD, head);
+    if (int'(head[15:0]) == tail && abort_at < 0 && reset_at < 0) begin
+      reg_read(REG_STATUS, status);
+      if (status[2:0] == 0 && !irq) begin
+        fuzz_progress(0);
+        break;
+      end
+    end
+    wait_cycles(fuzz_wait_rng.range(0, 30));
+  end
+  u_mem.read_error.delete();
+  u_mem.write_error.delete();
+  fuzz_timeout_run = null;
+endtask
+
+task automatic test_fuzz(int default_jobs);
+  int fuzz_seed = seed;
+  int total;
+  int done;
+  string codes;
+  if (!$value$plusargs("fuzz_jobs=%d", total)) total = default_jobs;
+  fuzz_trace = $test$plusargs("fuzz_trace");
+  // the test runner fixes +seed, so the fuzz seed has a plusarg of its own
+  if ($value$plusargs("fuzz_seed=%d", fuzz_seed)) begin
+    rng = new(longint'(fuzz_seed));
+    u_mem.seed(fuzz_seed);
+    u_chan.seed(fuzz_seed + 11);
+    u_rx.seed(fuzz_seed + 23);
+    u_sink.seed(fuzz_seed + 37);
+  end
+  fuzz_wait_rng = new(longint'(fuzz_seed) + 1000);
+  // sequence numbers wrap past 65535 early in the run
+  next_seq = 65400 + (fuzz_seed % 100);
+  if (max_cycles == 2_000_000) max_cycles = 10_000 + longint'(total) * 6000;
+  input_timeout = FUZZ_TIMEOUT;
+  foreach (fuzz_by_code[c]) fuzz_by_code[c] = 0;
+  dsd_model_pkg::dsd_model_reset();
+  dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
+  fuzz_feed = 1;
+  configure();
+  done = 0;
+  while (done < total) begin
+    int count;
+    count = rng.chance(20) ? 1 : rng.range(2, 8);
+    if (count > total - done) count = total - done;
+    fuzz_batch(count, done + count >= total);
+    done += count;
+  end
+  fuzz_progress(1);
+  if (fuzz_packets.size() != 0)
+    fail($sformatf("%0d LLR packets without a job", fuzz_packets.size()));
+
+  codes = "";
+  for (int c = 0; c <= STATUS_ABORTED; c++)
+    codes = {codes, $sformatf(" code%0d=%0d", c, fuzz_by_code[c])};
+  $display("RESULT fuzz jobs=%0d%s hangs=%0d unflagged_corrupted_llrs=%0d", fuzz_checked, codes,
+           fuzz_hangs, fuzz_unflagged);
+  $display("RESULT fuzz_detail submitted=%0d abandoned=%0d rule_only=%0d failed=%0d llrs=%0d",
+           done, fuzz_abandoned, fuzz_rule_only, fuzz_failed_runs, fuzz_llrs_compared);
+  foreach (fuzz_events[name]) $display("fuzz event %s: %0d", name, fuzz_events[name]);
+  if (fuzz_hangs != 0) fail($sformatf("%0d hangs", fuzz_hangs));
+  if (fuzz_unflagged != 0) fail($sformatf("%0d unflagged corrupted LLRs", fuzz_unflagged));
+
+  // every kind of event must have been drawn in a run of this size
+  if (total >= 150) begin
+    string needed[] = '{
+        "abort",
+        "reset",
+        "fetch_error",
+        "status_write_error",
+        "input_timeout",
+        "failed_status_write_checked",
+        "tail_during_traffic",
+        "reserved_bits"
+    };
+    foreach (needed[n]) if (fuzz_count(needed[n]) == 0) fail({"fuzz never drew ", needed[n]});
+    if (fuzz_by_code[STATUS_FIELD_ERROR] == 0 || fuzz_by_code[STATUS_LENGTH_ERROR] == 0 ||
+        fuzz_by_code[STATUS_FRAMING_ERROR] == 0 || fuzz_by_code[STATUS_ABORTED] == 0 ||
+        fuzz_by_code[STATUS_INPUT_TIMEOUT] == 0) begin
+      fail("a completion code was never reported");
+    end
+  end
+  if (total >= 1000) begin
+    string faults[] = '{
+        "short",
+        "long",
+        "extra_tlast",
+        "extra_start",
+        "drop_beat",
+        "dup_beat",
+        "stale_copy",
+        "lost",
+        "lost_tlast",
+        "lost_start",
+        "stale_own",
+        "newer1",
+        "newer2"
+    };
+    string fields[] = '{
+        "NT",
+        "NS",
+        "NI",
+        "T1",
+        "B",
+        "LLR_SCALE",
+        "LMAX",
+        "SYM_FIRST",
+        "SYM_COUNT",
+        "SYM_SUM",
+        "PRB_FIRST",
+        "PRB_COUNT",
+        "PRB_SUM",
+        "N_UNUSED",
+        "G_UNUSED",
+        "CAND_UNUSED",
+        "B_UNUSED"
+    };
+    string data[] = '{
+        "zero_column",
+        "tiny_column",
+        "huge_channel",
+        "sigma0",
+        "saturated",
+        "tiny_sigma2",
+        "huge_sigma2"
+    };
+    foreach (faults[f]) begin
+      if (fuzz_count({"chan_", faults[f]}) == 0) fail({"fuzz never drew chan_", faults[f]});
+      if (fuzz_count({"rx_", faults[f]}) == 0) fail({"fuzz never drew rx_", faults[f]});
+    end
+    if (fuzz_count("chan_header_set") == 0 || fuzz_count("chan_header_clear") == 0) begin
+      fail("fuzz never drew a header bit error of both kinds");
+    end
+    foreach (fields[f])
+    if (fuzz_count({"desc_", fields[f]}) == 0) fail({"fuzz never drew desc_", fields[f]});
+    foreach (data[d]) if (fuzz_count_part(data[d]) == 0) fail({"fuzz never drew data ", data[d]});
+  end
+endtask

@@ -24,7 +24,8 @@ UNITS = {
     "packer": (["rtl/dsd_packer.sv"], "packer"),
     "job_proc": (["rtl/dsd_job_proc.sv", "rtl/dsd_job_fetch.sv", "rtl/dsd_job_decode.sv", "rtl/dsd_regs.sv"],
                  "job_proc"),
-    "input_buf": (["rtl/dsd_input_buf.sv", "rtl/dsd_input_chan.sv", "rtl/dsd_input_rx.sv"], "input_buf"),
+    "input_buf": (["rtl/dsd_input_buf.sv", "rtl/dsd_input_chan.sv", "rtl/dsd_input_rx.sv",
+                   "rtl/dsd_input_group.sv"], "input_buf"),
     "rotate": (["rtl/dsd_rotate.sv"], "rotate"),
     "qr": (["rtl/dsd_qr.sv", "rtl/dsd_qr_gram.sv", "rtl/dsd_qr_rsqrt.sv", "rtl/dsd_qr_scale.sv",
             "rtl/dsd_qr_solve.sv", "rtl/dsd_qr_update.sv", "rtl/dsd_qr_dot2.sv"], "qr"),
@@ -32,6 +33,7 @@ UNITS = {
                 "rtl/dsd_s2_engine.sv"], "engine"),
     "dispatch": (["rtl/dsd_dispatch.sv"], "dispatch"),
     "llr": (["rtl/dsd_llr.sv"], "llr"),
+    "health": (["rtl/dsd_health.sv"], "health"),
 }
 
 # Fixed operator list: (name, pattern, replacement)

@@ -45,7 +45,7 @@ TARGET_TESTS = \
   target_ber:$(TOP_LIST):+test=ber,+case=$(CASES)/ber
 
 # Tests that fail today and are listed as known issues in the README
-KNOWN_ISSUES = target_ber top_reg_meet top_fuzz
+KNOWN_ISSUES = target_ber
 
 .PHONY: all lint elab test model-selftest cases mutants formal synth-engine fuzz clean
 

@@ -187,18 +187,19 @@ bool JobModel::parse_stream(const Job& job, bool is_chan, size_t start, Parse& o
   out.first = pos;
   size_t taken = 0;
   while (true) {
-    if (taken > 0) {
-      if (pos >= limit) {
-        out.timeout = true;
-        out.end = pos;
-        return true;
-      }
-      if (pos >= q.size()) return false;
-      if (start_bit(q[pos])) {
-        out.length_error = true;
-        out.end = pos;
-        return true;
-      }
+    if (pos >= limit) {
+      out.timeout = true;
+      out.end = pos;
+      return true;
+    }
+    if (pos >= q.size()) return false;
+
+    // A start bit ends surplus beats too. With SYM_COUNT or PRB_COUNT of 0
+    // every beat of the packet is surplus.
+    if (pos > out.first && start_bit(q[pos])) {
+      out.length_error = true;
+      out.end = pos;
+      return true;
     }
     const StreamBeat& beat = q[pos];
     if (taken < expected) {

@@ -495,10 +495,71 @@ void test_erasures_and_errors(std::mt19937& rng) {
   }
 }
 
+// A rejected descriptor whose expected packet length is 0 drains its packets
+// by the same rules: surplus beats up to TLAST, cut at the next start bit
+void test_empty_rejected(std::mt19937& rng) {
+  Desc d;
+  d.sym_count = 1;
+  d.prb_count = 1;
+  const int res = d.res();
+  for (int field = 0; field < 2; field++) {
+    for (int lost_tlast = 0; lost_tlast < 4; lost_tlast++) {
+      std::string id = std::string(field == 0 ? "SYM_COUNT" : "PRB_COUNT") + " = 0, TLAST lost on " +
+                       (lost_tlast == 0 ? "neither" : lost_tlast == 1 ? "rx" : lost_tlast == 2 ? "chan" : "both");
+      Desc empty = d;
+      empty.seq = 10;
+      Desc next = d;
+      next.seq = 11;
+      Stimulus s = make_job(empty, rng, 1000, 0.0, 50);
+      Stimulus s2 = make_job(next, rng, 1000, 0.0, 50);
+      if (field == 0) empty.sym_count = 0;
+      else empty.prb_count = 0;
+      if (lost_tlast & 1) s.rx.back().last = false;
+      if (lost_tlast & 2) s.chan.back().last = false;
+
+      // The next job's packets follow
+      {
+        JobModel m;
+        feed(m, empty);
+        feed(m, next);
+        feed(m, s.chan, s.rx);
+        feed(m, s2.chan, s2.rx);
+        check(m.run() == 2, id + ": both jobs complete");
+        const JobResult& r = m.result(0);
+        check(r.done && r.code == kFieldError && r.code_mask == (1 << kFieldError) && !r.has_packet &&
+                  r.output_res == 0,
+              id + ": rejected");
+        if (m.jobs() == 2 && m.result(1).done)
+          check_packet(m.result(1), next, s2, std::vector<bool>(size_t(res), false), kOk, id + ": next job", true);
+      }
+
+      // Nothing follows yet: undecided without TLAST until the time-out, then the next job is exact
+      {
+        JobModel m;
+        feed(m, empty);
+        feed(m, next);
+        feed(m, s.chan, s.rx);
+        int done = m.run();
+        check(done == (lost_tlast == 0 ? 1 : 0), id + ": " + std::to_string(done) + " jobs decided before the next packets");
+        if (lost_tlast != 0) {
+          m.input_timeout(0);
+          check(m.run() == 1 && m.result(0).code == kFieldError, id + ": rejected after the time-out");
+        }
+        feed(m, s2.chan, s2.rx);
+        check(m.run() == 2, id + ": next job completes after the drain");
+        if (m.jobs() == 2 && m.result(1).done)
+          check_packet(m.result(1), next, s2, std::vector<bool>(size_t(res), false), kOk,
+                       id + ": next job after the drain", true);
+      }
+    }
+  }
+}
+
 }  // namespace
 
 void test_jobs(std::mt19937& rng) {
   test_field_checks();
   test_clean_jobs(rng);
   test_erasures_and_errors(rng);
+  test_empty_rejected(rng);
 }

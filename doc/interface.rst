@@ -345,7 +345,9 @@ Abort
 -----
 
 Writing CTRL.ABORT = 1 while a job is in the table starts an abort. It is
-ignored when the table is empty. During an abort:
+ignored when the table is empty. The table is looked at on both sides of the
+clock edge that completes the CTRL write, so a job that enters or leaves the
+table at that edge counts. During an abort:
 
 1. No descriptor is fetched. The input intake stops taking new groups. A packet
    that has started on either stream is drained to its TLAST (or until the

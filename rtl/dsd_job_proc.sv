@@ -152,6 +152,7 @@ module dsd_job_proc
   logic         [FLUSH_WAIT_W-1:0]       flush_wait;
   logic                                  abort_start;
   logic                                  abort_finish;
+  logic                                  table_busy_last;
 
   // Descriptor fetch; the enable clear takes two cycles to show in ENABLE
   assign fetch_run = regs_jp_enable && !jp_regs_enable_clear && !halted &&
@@ -421,8 +422,19 @@ module dsd_job_proc
     end
   end
 
-  // Abort sequence
-  assign abort_start  = regs_jp_abort && abort_state == ABORT_IDLE && table_jobs != '0;
+  // Abort sequence. The abort pulse comes a cycle after its CTRL write, so we
+  // also look at the table as it stood before that write's edge, where a job
+  // whose status write completed at the same edge still counts.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_busy_last <= 1'b0;
+    end else begin
+      table_busy_last <= table_jobs != '0;
+    end
+  end
+
+  assign abort_start  = regs_jp_abort && abort_state == ABORT_IDLE &&
+                        (table_jobs != '0 || table_busy_last);
   assign abort_finish = abort_state == ABORT_DRAIN && table_jobs == '0 && !write_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin

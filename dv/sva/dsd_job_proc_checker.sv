@@ -46,6 +46,7 @@ module dsd_job_proc_checker
     input logic     [    SLOT_W-1:0] jp_inbuf_slot,
     input logic                      units_jp_idle,
     input logic                      regs_jp_abort,
+    input logic                      jp_regs_aborting,
     // Internal state of the job table
     input logic     [ NUM_SLOTS-1:0] occupied,
     input logic                      table_fill,
@@ -285,6 +286,28 @@ module dsd_job_proc_checker
   assert property (@(posedge clk) disable iff (!rst_n) $rose(jp_flush) |-> $past(regs_jp_abort))
   else $error("dsd_job_proc: flush without an abort");
 
+  // The abort pulse follows its CTRL write by a cycle, so the table is judged
+  // on both sides of the write's edge. A write in the cycle the last job's
+  // status write completes still aborts, and one with the table empty on
+  // both sides is ignored.
+  assert_abort_meets_status :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      b_take && !m_axi_bresp[1]
+  ) && regs_jp_abort && !jp_regs_aborting |=> jp_flush)
+  else $error("dsd_job_proc: an abort written as a status write completed was ignored");
+
+  assert_abort_with_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_jp_abort && !jp_regs_aborting && |occupied |=> jp_flush)
+  else $error("dsd_job_proc: an abort with a job in the table was ignored");
+
+  assert_abort_empty_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_jp_abort && !jp_regs_aborting && !(|occupied) && !$past(
+      |occupied
+  ) |=> !jp_flush && !jp_regs_aborting)
+  else $error("dsd_job_proc: an abort with an empty table was not ignored");
+
   assert_flush_until_idle :
   assert property (@(posedge clk) disable iff (!rst_n) jp_flush && !units_jp_idle |=> jp_flush)
   else $error("dsd_job_proc: flush dropped while a unit was busy");
@@ -348,6 +371,7 @@ bind dsd_job_proc dsd_job_proc_checker u_job_proc_checker (
     .jp_inbuf_slot    (jp_inbuf_slot),
     .units_jp_idle    (units_jp_idle),
     .regs_jp_abort    (regs_jp_abort),
+    .jp_regs_aborting (jp_regs_aborting),
     .occupied         (occupied),
     .table_fill       (table_fill),
     .fill_slot        (fill_slot),

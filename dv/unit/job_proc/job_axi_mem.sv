@@ -53,6 +53,7 @@ module job_axi_mem
   int                      b_stall_pct = 0;
   int                      b_delay_min = 0;
   int                      b_delay_max = 0;
+  bit                      b_hold = 1'b0;
   logic   [           1:0] read_error       [logic   [AXI_ADDR_W-1:0]];
   logic   [           1:0] write_error      [logic   [AXI_ADDR_W-1:0]];
 
@@ -197,7 +198,7 @@ module job_axi_mem
         writes.push_back(b_queue.pop_front());
         writes_open--;
         m_axi_bvalid <= 1'b0;
-      end else if (!m_axi_bvalid && b_queue.size() > 0) begin
+      end else if (!m_axi_bvalid && b_queue.size() > 0 && !b_hold) begin
         if (b_wait > 0) begin
           b_wait--;
         end else if (chance(b_stall_pct)) begin

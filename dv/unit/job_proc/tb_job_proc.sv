@@ -169,6 +169,7 @@ module tb_job_proc;
   int                          own_code_in_abort;
   bit                          was_aborting;
   bit                          was_halted;
+  bit                          was_busy;
 
   // Stand-in settings
   int                          inbuf_ready_pct;
@@ -201,6 +202,10 @@ module tb_job_proc;
   int                          w1c_collisions;
   longint                      lite_ar_cycle;
   longint                      lite_write_cycle;
+
+  // Abort written around a status acknowledge
+  longint                      status_b_cycle;
+  longint                      abort_write_cycle;
 
   initial begin
     clk = 1'b0;
@@ -909,13 +914,15 @@ module tb_job_proc;
         check_status_write(u_mem.writes.pop_front());
       end
 
-      // An abort counts when the table holds a job. Jobs the input buffer has
-      // taken are known to be there; unoffered ones only STATUS.BUSY can tell.
+      // An abort counts when the table holds a job on either side of the
+      // edge that completes the CTRL write, which is the edge before the
+      // pulse. Jobs the input buffer has taken are known to be there;
+      // unoffered ones only STATUS.BUSY can tell.
       if (regs_jp_abort && !abort_active && !was_aborting && offered_open() > 0 &&
           !jp_regs_busy) begin
         fail("STATUS.BUSY is low with an offered job open");
       end
-      if (regs_jp_abort && !abort_active && !was_aborting && jp_regs_busy) begin
+      if (regs_jp_abort && !abort_active && !was_aborting && (jp_regs_busy || was_busy)) begin
         abort_active          = 1'b1;
         abort_cycle           = cycle;
         abort_completions     = 0;
@@ -953,9 +960,11 @@ module tb_job_proc;
 
       was_aborting = jp_regs_aborting;
       was_halted   = jp_regs_halted;
+      was_busy     = jp_regs_busy;
     end else begin
       was_aborting = 1'b0;
       was_halted   = 1'b0;
+      was_busy     = 1'b0;
     end
   end
 
@@ -984,6 +993,12 @@ module tb_job_proc;
       end
       if (s_axil_arvalid && s_axil_arready) begin
         lite_ar_cycle = cycle;
+      end
+      if (lite_write_now && lite_write_addr == REG_CTRL && lite_write_data[1]) begin
+        abort_write_cycle = cycle;
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        status_b_cycle = cycle;
       end
       if (lite_write_now && lite_write_addr == REG_IRQ_STATUS && lite_write_data[IRQ_JOB_DONE] &&
           jp_regs_irq_set[IRQ_JOB_DONE]) begin
@@ -1419,6 +1434,92 @@ module tb_job_proc;
     check_and_clear_irq("abort with an empty table");
   endtask
 
+  // CTRL.ABORT written at the edge where the only job's status write is
+  // acknowledged, or one edge before or after it. The job is in the table up
+  // to and including that edge, so the abort runs for the first two and is
+  // ignored for the last. The job has closed, so it keeps its own code.
+  task automatic run_abort_meet(input int offset);
+    int index;
+    int waited;
+    status_e code;
+    bit expect_abort;
+    logic [31:0] data;
+    logic [31:0] expect_status;
+    set_traffic(0);
+    input_cycles_min  = 2;
+    input_cycles_max  = 10;
+    pack_delay_min    = 0;
+    pack_delay_max    = 5;
+    u_mem.b_delay_min = 0;
+    u_mem.b_hold      = 1'b1;
+    status_b_cycle    = -1;
+    abort_write_cycle = -1;
+    index             = sw_tail;
+    lite_write(REG_CTRL, 32'h1);
+    post_job(random_good());
+    waited = 0;
+    while (u_mem.b_queue.size() == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_mem.b_queue.size() == 0 || !jobs.exists(index)) begin
+      fail("abort meeting a status write: the status write never came");
+      u_mem.b_hold = 1'b0;
+      wait_ring_idle(2000);
+      return;
+    end
+    code = jobs[index].reject ? STATUS_FIELD_ERROR : jobs[index].in_code;
+    repeat (3) @(posedge clk);
+
+    // The released response is raised at the next edge and taken at the one after
+    u_mem.b_hold <= 1'b0;
+    repeat (offset + 1) @(posedge clk);
+    s_axil_awaddr  <= REG_CTRL;
+    s_axil_wdata   <= 32'h3;
+    s_axil_wstrb   <= 4'hF;
+    s_axil_awvalid <= 1'b1;
+    s_axil_wvalid  <= 1'b1;
+    @(posedge clk);
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_bready  <= 1'b1;
+    do @(posedge clk); while (!s_axil_bvalid);
+    s_axil_bready <= 1'b0;
+    repeat (20) @(posedge clk);
+    while (jp_regs_aborting) @(posedge clk);
+    repeat (4) @(posedge clk);
+
+    if (status_b_cycle < 0 || abort_write_cycle - status_b_cycle != offset) begin
+      fail($sformatf(
+           "abort meeting a status write: written at %0d, status acknowledged at %0d, offset %0d",
+           abort_write_cycle,
+           status_b_cycle,
+           offset
+           ));
+    end
+    expect_abort  = abort_write_cycle <= status_b_cycle;
+    expect_status = 32'(1 << IRQ_JOB_DONE);
+    if (code != STATUS_OK) expect_status |= 32'(1 << IRQ_JOB_ERROR);
+    if (expect_abort) expect_status |= 32'(1 << IRQ_ABORT_DONE);
+    lite_expect(REG_IRQ_STATUS, 32'hF, expect_status, $sformatf(
+                "IRQ_STATUS after an abort at offset %0d from the status write", offset));
+    lite_expect(REG_CTRL, 32'h3, expect_abort ? 32'h0 : 32'h1, $sformatf(
+                "CTRL after an abort at offset %0d from the status write", offset));
+    lite_expect(REG_STATUS, 32'h3F7, {22'd0, 2'd0, 4'(code), 4'd0}, $sformatf(
+                "STATUS after an abort at offset %0d from the status write", offset));
+    data = read_word(index, 12);
+    if (data[3:0] !== 4'(code) || data[8] !== 1'b1) begin
+      fail($sformatf("abort at offset %0d: status word %h, expected code %0d", offset, data, code));
+    end
+    // Drop the missed abort from the reference so that later jobs are judged alone
+    if (abort_active) begin
+      fail("abort meeting a status write: the reference still waits for the abort");
+      abort_active = 1'b0;
+    end
+    lite_write(REG_IRQ_STATUS, 32'hF);
+    expect_irq = '0;
+  endtask
+
   task automatic run_w1c_collision();
     int attempts;
     logic [31:0] data;
@@ -1712,6 +1813,10 @@ module tb_job_proc;
     run_abort_closed(1'b0);
     run_abort_closed(1'b1);
     run_abort_empty();
+    for (int round = 0; round < 2; round++) begin
+      for (int offset = -1; offset <= 1; offset++) run_abort_meet(offset);
+    end
+    $display("tb_job_proc: aborts around a status acknowledge done, %0d jobs", completions);
     run_w1c_collision();
     $display("tb_job_proc: W1C met an event %0d times", w1c_collisions);
     run_same_cycle_access();

@@ -50,6 +50,8 @@ Value        Format                         Meaning
 ȳ_k          complex, signed Q5.10          Rotated and row-scaled sample of level k
 R̄_kj         complex, signed Q5.10          Row-scaled triangle, k < j (``rbar_index``)
 w_k          unsigned Q9.7                  Level weight r_kk² / σ², in noise units
+f_k          unsigned Q5.11                 Level factor r_kk² / (r_kk² - σ²α²), for the
+                                            child order only
 T1           8 bits                         Stage-1 cap
 b_i          4 bits each                    Counter paths at level i from the root
 cap          9 bits                         T1 + T2
@@ -64,6 +66,16 @@ whatever its noise.
 Node metric
 -----------
 
+The search minimises the ML metric ‖y - Hs‖² / σ², not the regularized one.
+The triangle comes from the regularized channel [H; σI], and with it
+‖Q1ᴴy - Rx‖² equals ‖y - Hs‖² + σ²‖s‖² up to a constant, so the regularized
+metric alone pulls every level of 16-QAM and above towards its inner points.
+We take the term back out level by level. In symbol units (s_k = α·x_k for
+the grid point x_k), each level adds ``E_max - |s_k|²`` in LLR units, where
+E_max is the largest symbol energy of the level's modulation. The term is
+never negative and adds the same constant to every complete path, so metrics
+stay monotone, radius pruning stays valid and the minimum is the ML point.
+
 A node visit is one evaluation of the formula below and counts one against the
 RE's cap, whichever stage issues it.
 
@@ -72,38 +84,77 @@ Centre. For level k below a path x_j (j > k, odd integer coordinates),
 ``acc = ȳ_k - Σ_{j>k} R̄_kj x_j``
 
 computed exactly with the complex product ``(Rr + jRi)(xr + jxi)``, and each
-component is clamped to [-L·2^10, L·2^10 - 1] to give the centre c_k (units
-2^-10).
+component is clamped to [-(L+8)·2^10, (L+8)·2^10 - 1] to give the centre c_k
+(units 2^-10). The clamp lies four spacings outside the grid's edge points, so
+a centre outside the grid keeps its true distance to them unless the point is
+already far from every candidate.
 
 Axis term. For an axis value v, ``e = c - v·2^10`` and
-``t = floor(e² / 2^14)``, which is below 2^16.
+``t = min(floor(e² / 2^14), 2^16 - 1)``.
 
 Distance. For a point with axis terms t_re and t_im,
 ``D = min(t_re + t_im, 2^16 - 1)`` in units of 2^-6.
 
-Metric. ``inc = (D · w) >> 7`` and the child metric is
-``m = min(PM_parent + inc, 2^24 - 1)``. The root's parent metric is 0.
+Energy term. For a point with axis indices a_re and a_im,
+``E = ε(a_re) + ε(a_im)`` in units of 2^-6 (LLR units), with
+``ε(a) = round(2^6 · α² · ((L-1)² - v(a)²))`` taken from the table below
+(α is the modulation's normalisation, 1/√2, 1/√10, 1/√42 and 1/√170).
+
+======== =================================================================
+|v(a)|   ε for QPSK, 16-QAM, 64-QAM, 256-QAM
+======== =================================================================
+1        0, 51, 73, 84
+3        -, 0, 61, 81
+5        -, -, 37, 75
+7        -, -, 0, 66
+9        -, -, -, 54
+11       -, -, -, 39
+13       -, -, -, 21
+15       -, -, -, 0
+======== =================================================================
+
+Metric. ``inc = ((D · w) >> 7) + E`` and the child metric is
+``m = min(PM_parent + inc, 2^24 - 1)``. The root's parent metric is 0. The
+increment is computed as it stands, so it is never negative and nothing
+cancels.
 
 Child order
 -----------
 
-The children of a level are taken in Schnorr-Euchner order over a bounded
-set. On each axis, with centre component c:
+Because of the energy term, the increments of a level are ordered by their
+distance from the shifted centre ``c' = c · r_kk² / (r_kk² - σ²α²)``, which
+lies further out than c. c' is used only to order the children, and the
+metric above is always taken from c. Per component,
 
-1. ``a0 = floor((c + L·2^10) / 2^11)`` is the nearest index.
-2. If ``c >= v(a0)·2^10`` the zigzag goes up first, otherwise down first. Step
+``c' = min(max((c · f) >> 11, -2^19), 2^19 - 1)``
+
+with f the level factor from the QR unit (the product is exact and the shift
+is a floor). The order is then the Schnorr-Euchner order around c' over a
+bounded set. On each axis, with shifted centre component c':
+
+1. ``a0 = min(max(floor((c' + L·2^10) / 2^11), 0), L - 1)`` is the nearest
+   index.
+2. If ``c' >= v(a0)·2^10`` the zigzag goes up first, otherwise down first. Step
    s = 1, 2, ... then gives a0+s and a0-s in that order, and an index outside
    0 to L-1 is skipped.
 3. The first K = min(L, 4) indices of this sequence are the axis candidates
-   A[0] to A[K-1]. Their axis terms never decrease.
+   A[0] to A[K-1]. Their order terms ``t' = min(floor(e'² / 2^16), 2^22 - 1)``
+   with ``e' = c' - v·2^10`` never decrease.
 
 The children are the K×K cells (i, j) with I index A_re[i] and Q index
-A_im[j], and D(i, j) is the distance of cell (i, j). Each level keeps a pointer
-n_i per row i, all 0 when the level is entered. Row i is eligible when
-n_i < K and either i = 0 or n_(i-1) > n_i. The next child is the eligible row
-with the smallest D(i, n_i), the lower i on a tie, and taking it increments
-n_i. With no eligible row the level is exhausted. This is the exact order of
-the K×K set by distance. Points outside the set are never visited by stage 1.
+A_im[j], and the order distance of cell (i, j) is
+``D'(i, j) = t'_re(i) + t'_im(j)``. Each level keeps a pointer n_i per row i,
+all 0 when the level is entered. Row i is eligible when n_i < K and either
+i = 0 or n_(i-1) > n_i. The next child is the eligible row with the smallest
+D'(i, n_i), the lower i on a tie, and taking it increments n_i. With no
+eligible row the level is exhausted. This is the exact order of the K×K set by
+D'. Points outside the set are never visited by stage 1.
+
+The order matches the order of the increments up to the rounding of f, t' and
+the energy table. Where f saturates (a factor of 32 or more, only possible
+when ILL_COND is below 1/31) or c' is clamped, the order is an approximation,
+and stage 1 may leave a level one child early. The metrics are exact in every
+case.
 
 Stage 1
 -------
@@ -147,14 +198,15 @@ Stage 2 has the threshold ``thr = min(d_ML + Lmax, 2^24 - 1)`` and a minimum
 visits levels from the root down, i = 1 to NT with k = NT - i:
 
 1. Ranking (no visit). Each of the Q bits of level k gives a candidate: flip
-   bit q of x̂_k's label, which moves one axis. Its score is the distance D of
-   that point from ĉ_k. The min(b_i, Q) candidates with the smallest
-   (score, q) are kept, in that order.
+   bit q of x̂_k's label, which moves one axis. Its score is the order distance
+   ``t'_re + t'_im`` of that point from the shifted centre ĉ'_k of ĉ_k. The
+   min(b_i, Q) candidates with the smallest (score, q) are kept, in that order.
 2. Each kept candidate, in order, starts a counter path: level k takes the
    candidate and the levels above keep x̂. Its first visit gives
-   ``m = min(P̂_(k+1) + inc, 2^24 - 1)`` from its score. Then every level below
-   takes its nearest point, the cell (A_re[0], A_im[0]) around its own centre,
-   one visit each.
+   ``m = min(P̂_(k+1) + inc, 2^24 - 1)``, with inc from the node metric of
+   that point at ĉ_k. Then every level below takes its nearest point, the cell
+   (A_re[0], A_im[0]) around its own shifted centre, one visit each, with the
+   metric from its own centre.
 3. A path is abandoned at the first visit whose metric reaches ``thr``
    (``m >= thr``). A path that reaches level 0 is finished: for every level
    and bit where its label differs from x̂'s, μ is lowered to the path's metric
@@ -217,6 +269,9 @@ ahead of it.
   timing.
 * The interferer levels are at the root (modified ordering), and only desired
   levels are counter levels in stage 2.
+* At an interferer level the energy term and the level factor use the largest
+  symbol energy over the union of the candidate modulations, so that every
+  candidate gets the same constant.
 * The decision for two candidates is V_I + V_bias against V_II, with I the
   lower order. On a tie, V_I + V_bias = V_II, the lower order is chosen. With
   more candidates, every higher-order candidate is compared with the lowest

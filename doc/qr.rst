@@ -35,6 +35,7 @@ filt[k][r]      complex, signed 16-bit         F, mantissa of row k
 filt_exp[k]     6 bits                         s_k, right shift of row k in the rotation
 rbar[i]         complex, signed Q5.10          R̄_kj, k < j, i = ``rbar_index(k, j)``
 weight[k]       unsigned Q9.7                  w_k
+factor[k]       unsigned Q5.11                 f_k, the level factor of the child order
 erase           6 bits                         input bits, plus ERASE_ILL_COND and ERASE_NUMERIC
 =============== ============================== ====================================================
 
@@ -166,6 +167,14 @@ Triangle and weights
     The shift amount always lies between 5 and 46. A weight held at 65535 is not an
     erasure, because at that SNR the LLRs clip anyway. ``weight[k] = 0`` for
     k ≥ n.
+14a. Level factor. With p = perm[k] and g[p][p] the pivot value of step 7,
+    ``δ_k = g[p][p] - v̂[p]``, which is r_kk² - σ²α² in the units of g. When
+    δ_k ≥ 1, ``(m_δ, e_δ) = norm(δ_k)``, ``q_δ = recip(m_δ)`` and
+    ``factor[k] = min(rnd(d_k · q_δ, 20 + e_δ), 65535)``, which is
+    d_k / δ_k in Q5.11 (the shift lies between 5 and 34). When δ_k ≤ 0,
+    ``factor[k] = 65535``; such a level is ill-conditioned at every ILL_COND.
+    A factor held at 65535 is not an erasure, because it only orders the
+    children. ``factor[k] = 0`` for k ≥ n.
 
 Filter
 ------
@@ -212,7 +221,8 @@ Groups that are erased already
 When σ² = 0 or any input erase bit is set, the group is erased whatever the QR
 gives. Its output carries the copied fields and the input erase bits
 unchanged, and ``perm``, ``filt``, ``filt_exp``, ``rbar`` and ``weight`` are
-all 0. No step above is evaluated, so nothing divides by zero.
+all 0, and so is ``factor``. No step above is evaluated, so nothing divides
+by zero.
 
 Flow
 ----

@@ -44,6 +44,10 @@ package dsd_pkg;
   localparam int RBAR_FRAC = 10;
   localparam int WEIGHT_W = 16;
   localparam int WEIGHT_FRAC = 7;
+  localparam int FACTOR_W = 16;
+  localparam int FACTOR_FRAC = 11;
+  localparam logic [FACTOR_W-1:0] FACTOR_MAX = '1;
+  localparam int ENERGY_W = 7;
   localparam int FILT_W = 16;
   localparam int FILT_EXP_W = 6;
   localparam int METRIC_W = 24;
@@ -239,6 +243,7 @@ package dsd_pkg;
     logic [MAX_LAYERS-1:0][FILT_EXP_W-1:0] filt_exp;
     cplx16_t [NUM_RBAR-1:0] rbar;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;
+    logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;
   } qr_out_t;
 
   // Metadata written into the reorder buffer when a tag is allocated
@@ -260,6 +265,7 @@ package dsd_pkg;
     cplx16_t [MAX_LAYERS-1:0] ybar;
     cplx16_t [NUM_RBAR-1:0] rbar;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;
+    logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;
   } re_t;
 
   // Dispatcher to engine, one RE with its budget
@@ -271,6 +277,7 @@ package dsd_pkg;
     cplx16_t [MAX_LAYERS-1:0] ybar;
     cplx16_t [NUM_RBAR-1:0] rbar;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;
+    logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;
     logic [T1_W-1:0] t1;
     logic [MAX_LAYERS-1:0][B_W-1:0] b;
     logic [CAP_W-1:0] cap;

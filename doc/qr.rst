@@ -246,34 +246,54 @@ cycles, so it holds up to ten groups and delivers one group every 16 cycles
 (``dsd_qr``). Each stage works on its own group for the whole frame and shares
 its multipliers across the 16 cycles. Every register-to-register path passes
 at most one multiplier and one wide carry-propagate adder, and no multiplier
-is larger than 18 by 17 bits. The wide products of steps 8, 10, 11 and 14 are
-split into partial products in ``dsd_qr_dot2``, which sums them in three
-pipeline stages (low partial sums, then the upper parts with the carry) and
-takes an addend and a sign for either product, so the Schur update and the
-ill-conditioning test need no wide add afterwards. The filter rounding of
-step 18 is split over two cycles (shift and clamp check, then the rounding
-increment), and the scale stage registers its operand pick and table lookup
-ahead of the multiply.
+is larger than 18 by 17 bits. The wide products of steps 8, 10, 11, 14 and
+14a are split into partial products in ``dsd_qr_dot2``, which sums them in
+three pipeline stages (low partial sums, then the upper parts with the carry)
+and takes an addend and a sign for either product, so the Schur update and the
+ill-conditioning test need no wide add afterwards. The products of steps 3, 15
+and 16 are taken in two halves of the constant, the coefficient or the
+reciprocal (18 by 9 bits at most) and summed a cycle later, step 15 in its
+running sum. Step 3 adds its rounding term in that sum and shifts in the cycle
+after it, with the shift amount looked up ahead of the multiply. The filter
+rounding of step 18 is split over two cycles (shift and clamp check, then the
+rounding increment).
 
 =================== ========== =============================================
 Stage               Module     Work
 =================== ========== =============================================
 1                   scale      steps 1 to 3 and 5, norm(σ²)
 2                   gram       step 4, step 6, step 13, pivot of level 0
-3, 5, 7, 9          solve      step 9 for level k, step 12 for column k,
-                               step 15 for row k
-4, 6, 8, 10         update     steps 8, 10 and 11 for level k, step 14,
-                               steps 16 to 18 for row k, next pivot
+3, 5, 7, 9          solve      step 9 for level k and for δ_k of step 14a,
+                               step 12 for column k, step 15 for row k
+4, 6, 8, 10         update     steps 8, 10 and 11 for level k, steps 14 and
+                               14a, steps 16 to 18 for row k, next pivot
 =================== ========== =============================================
 
 The columns still in play are kept compact, in rising layer order, with the
 pivot moved to position 0 on the way into each solve stage. The Schur update
 then works on fixed positions, and the tie rule of step 7 is the lowest
-position. The reciprocal square root (``dsd_qr_rsqrt``) decides one bit of ρ
-per cycle. A frame boundary waits while the output register still holds the
-previous group, and the work of a held frame is not repeated, so the results
-do not depend on backpressure. Levels at or above NT are computed on whatever
-the stages hold and cleared at the output.
+position. The update writes the diagonal before the off-diagonal elements, so
+the next pivot is chosen in cycle 14 and registered, and only the move to
+position 0 lies on the path into the next stage. A solve stage subtracts
+v̂[p] from the pivot in cycle 0 for step 14a and normalises the difference in
+cycle 1.
+
+The reciprocal square root (``dsd_qr_rsqrt``) takes its mantissa m in one
+cycle and has ρ ready 14 cycles later. Bits 15 and 14 of ρ are fixed, because
+2^15 ≤ ρ ≤ 46340, and bit 13 is set when 25m ≤ 2^20, so the recurrence loads
+at bit 12 and decides one bit per cycle. For bit k it keeps the trial
+T = R - B, with R = (2^46 - ρ²m) / 2^2k for the bits decided so far and
+B = (4 (ρ >> (k + 1)) + 1) m, and the two terms U = 2B + 3m and D = 2B + m.
+The bit is set when T ≥ 0. The next T, U and D are then 4T - U, 2U + 3m and
+2U + m, and otherwise 4T + D, 2D - m and 2D - 3m, so a step is one add chosen
+by a register's sign bit, and bit 0 is that sign bit. T stays within 33 signed
+bits for every mantissa, so all three are kept modulo 2^33. Every solve stage
+holds two of these units, for d_k and for δ_k, and the Gram stage one for σ².
+
+A frame boundary waits while the output register still holds the previous
+group, and the work of a held frame is not repeated, so the results do not
+depend on backpressure. Levels at or above NT are computed on whatever the
+stages hold and cleared at the output.
 
 Example
 -------

@@ -165,6 +165,7 @@ module dsd_qr
           record.filt[k] = st.filt[k];
           record.filt_exp[k] = st.filt_exp[k];
           record.weight[k] = st.weight[k];
+          record.factor[k] = st.factor[k];
           for (int j = k + 1; j < MAX_LAYERS; j++) begin
             if (3'(j) < st.nt)
               record.rbar[rbar_index(2'(k), 2'(j))] = st.rbar[rbar_index(2'(k), 2'(j))];

@@ -3,7 +3,9 @@
 // first stage holds only multipliers of at most 17x13 bits. The second stage adds all
 // terms below bit LOW_W and keeps the parts above it, and the third adds those with the
 // carry, so that no stage holds a carry chain much longer than 32 bits. A negated product
-// has its partial products inverted and a one added at each of their offsets.
+// is taken as ~a * b + b, with the early operand inverted ahead of the multipliers and b
+// added back in the second stage, because b and d are chosen late and a one's
+// complement on the products would lengthen the multiplier path.
 module dsd_qr_dot2 (
     input  logic               clk,
     input  logic               step_en,
@@ -29,14 +31,18 @@ module dsd_qr_dot2 (
 
   partial_t    [          1:0][1:0] ab_p1;
   partial_t    [          1:0][1:0] cd_p1;
-  logic                             negate_ab_p1;
-  logic                             negate_cd_p1;
+  logic signed [         22:0]      b_back_p1;
+  logic signed [         22:0]      d_back_p1;
   logic signed [    SUM_W-1:0]      addend_p1;
 
   high_t       [          1:0][1:0] ab_high_p2;
   high_t       [          1:0][1:0] cd_high_p2;
+  high_t                            back_high_p2;
   high_t                            addend_high_p2;
   logic        [LOW_SUM_W-1:0]      low_sum_p2;
+
+  logic signed [         31:0]      a_term;
+  logic signed [         31:0]      c_term;
 
   function automatic logic signed [16:0] wide_part(input logic signed [31:0] x, input logic high);
     if (high) return 17'($signed(x[31:WIDE_SPLIT]));
@@ -52,26 +58,19 @@ module dsd_qr_dot2 (
     return i * WIDE_SPLIT + j * NARROW_SPLIT;
   endfunction
 
-  // The ones that complete the inverted partial products of one negated pair
-  function automatic logic [LOW_SUM_W-1:0] negate_ones();
-    logic [LOW_SUM_W-1:0] ones;
-    ones = '0;
-    for (int i = 0; i < 2; i++) begin
-      for (int j = 0; j < 2; j++) ones += LOW_SUM_W'(1) << offset(i, j);
-    end
-    return ones;
-  endfunction
-
   // Partial products
+  assign a_term = negate_ab ? ~a : a;
+  assign c_term = negate_cd ? ~c : c;
+
   always_ff @(posedge clk) begin
     if (step_en) begin
-      negate_ab_p1 <= negate_ab;
-      negate_cd_p1 <= negate_cd;
       addend_p1 <= addend;
+      b_back_p1 <= negate_ab ? b : '0;
+      d_back_p1 <= negate_cd ? d : '0;
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
-          ab_p1[i][j] <= wide_part(a, i[0]) * narrow_part(b, j[0]);
-          cd_p1[i][j] <= wide_part(c, i[0]) * narrow_part(d, j[0]);
+          ab_p1[i][j] <= wide_part(a_term, i[0]) * narrow_part(b, j[0]);
+          cd_p1[i][j] <= wide_part(c_term, i[0]) * narrow_part(d, j[0]);
         end
       end
     end
@@ -81,25 +80,25 @@ module dsd_qr_dot2 (
   always_ff @(posedge clk) begin
     if (step_en) begin
       logic [LOW_SUM_W-1:0] low;
-      low = LOW_SUM_W'(addend_p1[LOW_W-1:0]);
-      if (negate_ab_p1) low += negate_ones();
-      if (negate_cd_p1) low += negate_ones();
+      logic signed [SUM_W-1:0] b_term;
+      logic signed [SUM_W-1:0] d_term;
+      b_term = SUM_W'(b_back_p1);
+      d_term = SUM_W'(d_back_p1);
+      low = LOW_SUM_W'(addend_p1[LOW_W-1:0]) + LOW_SUM_W'(b_term[LOW_W-1:0]) +
+          LOW_SUM_W'(d_term[LOW_W-1:0]);
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
-          partial_t ab_part;
-          partial_t cd_part;
           logic signed [SUM_W-1:0] ab_term;
           logic signed [SUM_W-1:0] cd_term;
-          ab_part = negate_ab_p1 ? ~ab_p1[i][j] : ab_p1[i][j];
-          cd_part = negate_cd_p1 ? ~cd_p1[i][j] : cd_p1[i][j];
-          ab_term = SUM_W'(ab_part) <<< offset(i, j);
-          cd_term = SUM_W'(cd_part) <<< offset(i, j);
+          ab_term = SUM_W'(ab_p1[i][j]) <<< offset(i, j);
+          cd_term = SUM_W'(cd_p1[i][j]) <<< offset(i, j);
           low += LOW_SUM_W'(ab_term[LOW_W-1:0]) + LOW_SUM_W'(cd_term[LOW_W-1:0]);
           ab_high_p2[i][j] <= HIGH_W'(ab_term >>> LOW_W);
           cd_high_p2[i][j] <= HIGH_W'(cd_term >>> LOW_W);
         end
       end
       low_sum_p2 <= low;
+      back_high_p2 <= HIGH_W'(b_term >>> LOW_W) + HIGH_W'(d_term >>> LOW_W);
       addend_high_p2 <= HIGH_W'(addend_p1 >>> LOW_W);
     end
   end
@@ -108,7 +107,7 @@ module dsd_qr_dot2 (
   always_ff @(posedge clk) begin
     if (step_en) begin
       high_t high;
-      high = addend_high_p2 + HIGH_W'(low_sum_p2 >> LOW_W);
+      high = addend_high_p2 + back_high_p2 + HIGH_W'(low_sum_p2 >> LOW_W);
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) high += ab_high_p2[i][j] + cd_high_p2[i][j];
       end

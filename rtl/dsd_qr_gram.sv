@@ -1,8 +1,8 @@
 // Second frame of the QR unit. Sixteen multipliers accumulate the Gram matrix of h'
 // over cycles 0 to 9, two cycles per antenna. The noise terms are then added to the
 // diagonal, the whole matrix is normalised so that its largest diagonal has 30 bits,
-// and the first pivot is moved to position 0 on the way out. The noise reciprocal
-// runs beside it.
+// and the first pivot, chosen in cycle 14, is moved to position 0 on the way out. The
+// noise reciprocal runs beside it.
 module dsd_qr_gram
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -236,7 +236,18 @@ module dsd_qr_gram
     end
   end
 
+  // The pivot is chosen a cycle ahead of the frame boundary, so that the path into the
+  // next frame holds the move alone and not the comparison as well
+  logic [1:0] pivot_q;
+
+  always_ff @(posedge clk) begin
+    if (step_en && cycle == 4'd14) begin
+      pivot_q <=
+          pivot_position(st_q.g_diag, st_q.orig, st_q.nt, st_q.ns, st_q.order_modified, 3'd0);
+    end
+  end
+
   assign out_valid = valid_q;
-  assign out_state = pivot_to_front(st_q, 3'd0);
+  assign out_state = move_to_front(st_q, pivot_q);
 
 endmodule

@@ -74,9 +74,13 @@ package dsd_qr_pkg;
     logic [15:0] pivot_mant;
     logic signed [EXP_W-1:0] pivot_exp;
     logic [15:0] pivot_rho;
+    logic delta_positive;
+    logic signed [EXP_W-1:0] delta_exp;
+    logic [15:0] delta_rho;
     cplx16_t [MAX_LAYERS-1:0][NUM_RX-1:0] filt;
     logic [MAX_LAYERS-1:0][FILT_EXP_W-1:0] filt_exp;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;
+    logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;
     logic ill_flag;
     logic num_flag;
   } qr_state_t;
@@ -163,23 +167,22 @@ package dsd_qr_pkg;
     return shifted;
   endfunction
 
-  // Choose the pivot of level k among the first count positions and move it to position 0.
-  // All pairs are compared at once, so the choice is one comparator deep: position a wins
-  // when it is below every candidate before it and not above any candidate after it.
-  function automatic qr_state_t pivot_to_front(input qr_state_t st, input logic [2:0] k);
-    qr_state_t moved;
+  // Position of the pivot of level k among the first count positions. All pairs are
+  // compared at once, so the choice is one comparator deep: position a wins when it is
+  // below every candidate before it and not above any candidate after it.
+  function automatic logic [1:0] pivot_position(
+      input gram_t [MAX_LAYERS-1:0] diag, input logic [MAX_LAYERS-1:0][1:0] orig,
+      input logic [2:0] nt, input logic [2:0] ns, input logic order_modified, input logic [2:0] k);
     logic [1:0] pivot;
     logic [2:0] count;
     logic [MAX_LAYERS-1:0] candidate;
     logic [MAX_LAYERS-1:0] wins;
     logic [MAX_LAYERS-1:0][MAX_LAYERS-1:0] below;
-    logic [1:0] source[MAX_LAYERS];
-    count = (k < st.nt) ? st.nt - k : 3'd0;
+    count = (k < nt) ? nt - k : 3'd0;
     for (int a = 0; a < MAX_LAYERS; a++) begin
-      candidate[a] = (3'(a) < count) &&
-          (!st.order_modified || k >= st.ns || {1'b0, st.orig[a]} < st.ns);
+      candidate[a] = (3'(a) < count) && (!order_modified || k >= ns || {1'b0, orig[a]} < ns);
       for (int b = 0; b < MAX_LAYERS; b++) begin
-        below[a][b] = $signed(st.g_diag[a]) < $signed(st.g_diag[b]);
+        below[a][b] = $signed(diag[a]) < $signed(diag[b]);
       end
     end
     for (int a = 0; a < MAX_LAYERS; a++) begin
@@ -193,6 +196,13 @@ package dsd_qr_pkg;
     for (int a = MAX_LAYERS - 1; a >= 0; a--) begin
       if (wins[a]) pivot = 2'(a);
     end
+    return pivot;
+  endfunction
+
+  // Move the pivot to position 0 and the positions before it up by one
+  function automatic qr_state_t move_to_front(input qr_state_t st, input logic [1:0] pivot);
+    qr_state_t moved;
+    logic [1:0] source[MAX_LAYERS];
     source[0] = pivot;
     for (int a = 1; a < MAX_LAYERS; a++) begin
       source[a] = (a <= int'(pivot)) ? 2'(a - 1) : 2'(a);

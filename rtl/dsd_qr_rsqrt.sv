@@ -1,9 +1,9 @@
 // Reciprocal square root by digit recurrence: the largest rho with rho^2 * m <= 2^46.
-// Bit 15 of rho is always set, bits 14 to 1 take one cycle each from START, and
-// bit 0 is decided combinationally from the stable registers, so the result can be
-// read at any later cycle of the frame and a held frame repeats nothing. The terms of
-// the trial are kept already shifted for the bit in question, so that a step has fixed
-// shifts only.
+// The mantissa is taken in cycle START. Bits 15 and 14 of rho are fixed (2^15 <= rho <=
+// 46340) and bit 13 is a comparison of m with a constant, so cycle START + 1 loads the
+// recurrence for bit 12, bits 12 to 1 take one cycle each after it, and bit 0 is read
+// from the stable registers. The result can be read at any later cycle of the frame, and
+// a held frame repeats nothing.
 module dsd_qr_rsqrt
   import dsd_qr_pkg::*;
 #(
@@ -17,80 +17,88 @@ module dsd_qr_rsqrt
     output logic [       15:0] rho
 );
 
-  localparam int REM_W = 49;
-  localparam int FIRST_BIT = 14;
-  localparam logic signed [REM_W-1:0] TARGET = REM_W'(64'h4000_0000_0000);
+  localparam int STEPS = 12;
+  localparam int SUM_W = 33;
+  localparam logic [15:0] BIT13_LIMIT = 16'd41943;
 
-  logic        [       15:0] rho_q;
-  logic        [       15:0] bit_q;
-  logic signed [  REM_W-1:0] rem_q;
-  logic signed [  REM_W-1:0] prod_q;
-  logic signed [  REM_W-1:0] square_q;
+  typedef logic [SUM_W-1:0] sum_t;
 
-  logic        [       15:0] rho_cur;
-  logic        [       15:0] bit_cur;
-  logic signed [  REM_W-1:0] rem_cur;
-  logic signed [  REM_W-1:0] prod_cur;
-  logic signed [  REM_W-1:0] square_cur;
-  logic signed [  REM_W-1:0] mant_ext;
-  logic signed [  REM_W-1:0] trial;
-  logic signed [  REM_W-1:0] last_trial;
-  logic                      first;
-  logic                      active;
-  logic        [CYCLE_W-1:0] cycle_next;
-
-  assign mant_ext   = REM_W'(mant);
+  // For bit k, with R = (2^46 - rho^2 m) / 2^2k and B = (4 (rho >> (k+1)) + 1) m, the
+  // registers hold the trial T = R - B and the two terms U = 2B + 3m and D = 2B + m.
+  // The bit is the sign of T, a register, and the next T is 4T - U when it is set and
+  // 4T + D otherwise, so a step is one add behind a register-driven select. T stays
+  // within 33 signed bits for every mantissa from 2^15 to 2^16 - 1, so all three are
+  // kept modulo 2^33.
+  logic [       15:0] mant_q;
+  sum_t               mant3_q;
+  logic [       15:0] rho_q;
+  logic [       15:0] bit_q;
+  sum_t               trial_q;
+  sum_t               up_q;
+  sum_t               down_q;
+  logic               take;
+  logic               load;
+  logic               active;
+  logic               set;
+  logic [CYCLE_W-1:0] cycle_next;
 
   // Step of the next cycle, decoded a cycle ahead
   assign cycle_next = cycle + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first  <= (START == 0);
-      active <= (START == 0);
+      take   <= (START == 0);
+      load   <= 1'b0;
+      active <= 1'b0;
     end else if (step_en) begin
-      first  <= (cycle_next == CYCLE_W'(START));
-      active <= (int'(cycle_next) - START >= 0) && (int'(cycle_next) - START < FIRST_BIT);
+      take   <= (cycle_next == CYCLE_W'(START));
+      load   <= (int'(cycle_next) - START == 1);
+      active <= (int'(cycle_next) - START >= 2) && (int'(cycle_next) - START < 2 + STEPS);
     end
   end
 
-  // For the bit k in question: remainder 2^46 - rho^2 m, product rho m << (k + 1) and
-  // square m << 2k, with rho = 2^15 and k = 14 at the start
-  always_comb begin
-    if (first) begin
-      rho_cur    = 16'h8000;
-      bit_cur    = 16'(1) << FIRST_BIT;
-      rem_cur    = TARGET - (mant_ext <<< 30);
-      prod_cur   = mant_ext <<< 30;
-      square_cur = mant_ext <<< (2 * FIRST_BIT);
-    end else begin
-      rho_cur    = rho_q;
-      bit_cur    = bit_q;
-      rem_cur    = rem_q;
-      prod_cur   = prod_q;
-      square_cur = square_q;
-    end
-    trial = rem_cur - prod_cur - square_cur;
-  end
+  function automatic sum_t times(input logic [15:0] m, input int factor);
+    return sum_t'(m) * sum_t'(factor);
+  endfunction
+
+  assign set = !trial_q[SUM_W-1];
 
   always_ff @(posedge clk) begin
-    if (step_en && active) begin
-      bit_q    <= bit_cur >> 1;
-      square_q <= square_cur >>> 2;
-      if (trial >= 0) begin
-        rho_q  <= rho_cur | bit_cur;
-        rem_q  <= trial;
-        prod_q <= (prod_cur >>> 1) + square_cur;
+    if (step_en && take) begin
+      mant_q <= mant;
+    end
+
+    // Bit 13 is set when 25m <= 2^20
+    if (step_en && load) begin
+      bit_q   <= 16'h1000;
+      mant3_q <= times(mant_q, 3);
+      if (mant_q <= BIT13_LIMIT) begin
+        rho_q   <= 16'hA000;
+        trial_q <= sum_t'(1 << 22) - times(mant_q, 121);
+        up_q    <= times(mant_q, 45);
+        down_q  <= times(mant_q, 43);
       end else begin
-        rho_q  <= rho_cur;
-        rem_q  <= rem_cur;
-        prod_q <= prod_cur >>> 1;
+        rho_q   <= 16'h8000;
+        trial_q <= sum_t'(1 << 22) - times(mant_q, 81);
+        up_q    <= times(mant_q, 37);
+        down_q  <= times(mant_q, 35);
+      end
+    end else if (step_en && active) begin
+      bit_q <= bit_q >> 1;
+      if (set) begin
+        rho_q   <= rho_q | bit_q;
+        trial_q <= (trial_q << 2) - up_q;
+        up_q    <= (up_q << 1) + mant3_q;
+        down_q  <= (up_q << 1) + sum_t'(mant_q);
+      end else begin
+        trial_q <= (trial_q << 2) + down_q;
+        up_q    <= (down_q << 1) - sum_t'(mant_q);
+        down_q  <= (down_q << 1) - mant3_q;
       end
     end
   end
 
   // Bit 0
-  assign last_trial = rem_q - prod_q - square_q;
-  assign rho = rho_q | {15'd0, (last_trial >= 0)};
+  assign rho = rho_q | {15'd0, set};
 
 endmodule

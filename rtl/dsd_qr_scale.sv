@@ -1,7 +1,7 @@
 // First frame of the QR unit. It finds the group's block shift and grid shift, scales
 // every channel entry by its layer's normalisation into the 16-bit channel h' (four
-// multipliers over cycles 2 to 9), and forms the noise terms sigma^2 alpha^2 in the
-// units of the Gram matrix (one split multiplier over cycles 2 to 5).
+// split multipliers over cycles 2 to 9), and forms the noise terms sigma^2 alpha^2 in
+// the units of the Gram matrix (one split multiplier over cycles 2 to 5).
 module dsd_qr_scale
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -34,12 +34,21 @@ module dsd_qr_scale
   logic      [SCALE_MULTS-1:0][4:0] scale_item;
   logic      [SCALE_MULTS-1:0][4:0] scale_item_p1;
   logic      [SCALE_MULTS-1:0][4:0] scale_item_p2;
-  typedef logic signed [32:0] scale_prod_t;
+  logic      [SCALE_MULTS-1:0][4:0] scale_item_p3;
+  typedef logic signed [33:0] scale_prod_t;
+  typedef logic signed [24:0] scale_part_t;
   logic signed [SCALE_MULTS-1:0][15:0] scale_entry_p1;
   logic        [SCALE_MULTS-1:0][15:0] scale_mant_p1;
-  scale_prod_t [SCALE_MULTS-1:0]       scale_prod_p2;
+  logic        [SCALE_MULTS-1:0][ 4:0] scale_amount_p1;
+  scale_part_t [SCALE_MULTS-1:0]       scale_high_p2;
+  scale_part_t [SCALE_MULTS-1:0]       scale_low_p2;
+  scale_prod_t [SCALE_MULTS-1:0]       scale_half_p2;
+  logic        [SCALE_MULTS-1:0][ 4:0] scale_amount_p2;
+  scale_prod_t [SCALE_MULTS-1:0]       scale_round_p3;
+  logic        [SCALE_MULTS-1:0][ 4:0] scale_amount_p3;
   logic                                scale_valid_p1;
   logic                                scale_valid_p2;
+  logic                                scale_valid_p3;
 
   logic                                noise_issue;
   logic        [            1:0]       noise_layer_p1;
@@ -81,7 +90,9 @@ module dsd_qr_scale
     noise_len   = 6'(bit_length64(64'(st_q.sigma2)));
   end
 
-  // Scaling products, four per cycle, operands picked over cycles 1 to 8
+  // Scaling products, four per cycle, operands picked over cycles 1 to 8. Each product is
+  // taken in two halves of the mantissa, which are summed a cycle later with the rounding
+  // term, and the shift follows in the cycle after that.
   assign scale_issue = (cycle >= 4'd1) && (cycle <= 4'd8);
   always_comb begin
     for (int u = 0; u < SCALE_MULTS; u++) begin
@@ -96,17 +107,32 @@ module dsd_qr_scale
         logic [1:0] r;
         logic [1:0] l;
         logic signed [15:0] x;
+        int amount;
         r = scale_item[u][4:3];
         l = scale_item[u][2:1];
         x = scale_item[u][0] ? st_q.h[r][l].im : st_q.h[r][l].re;
-        scale_item_p1[u]  <= scale_item[u];
-        scale_entry_p1[u] <= x;
-        scale_mant_p1[u]  <= ALPHA_MANT[st_q.mod[l]];
+        amount = 16 + int'(st_q.mod[l]) - int'(min_exp_q) - int'(block_shift_q);
+        if (amount < 0) amount = 0;
+        scale_item_p1[u]   <= scale_item[u];
+        scale_entry_p1[u]  <= x;
+        scale_mant_p1[u]   <= ALPHA_MANT[st_q.mod[l]];
+        scale_amount_p1[u] <= 5'(amount);
       end
       scale_valid_p2 <= scale_valid_p1;
       for (int u = 0; u < SCALE_MULTS; u++) begin
         scale_item_p2[u] <= scale_item_p1[u];
-        scale_prod_p2[u] <= $signed(scale_entry_p1[u]) * $signed({1'b0, scale_mant_p1[u]});
+        scale_high_p2[u] <= $signed(scale_entry_p1[u]) * $signed({1'b0, scale_mant_p1[u][15:8]});
+        scale_low_p2[u] <= $signed(scale_entry_p1[u]) * $signed({1'b0, scale_mant_p1[u][7:0]});
+        scale_amount_p2[u] <= scale_amount_p1[u];
+        if (scale_amount_p1[u] == '0) scale_half_p2[u] <= '0;
+        else scale_half_p2[u] <= scale_prod_t'(1) <<< (scale_amount_p1[u] - 1'b1);
+      end
+      scale_valid_p3 <= scale_valid_p2;
+      for (int u = 0; u < SCALE_MULTS; u++) begin
+        scale_item_p3[u] <= scale_item_p2[u];
+        scale_amount_p3[u] <= scale_amount_p2[u];
+        scale_round_p3[u] <= (scale_prod_t'(scale_high_p2[u]) <<< 8) +
+            scale_prod_t'(scale_low_p2[u]) + scale_half_p2[u];
       end
     end
   end
@@ -147,18 +173,15 @@ module dsd_qr_scale
         end
       end
 
-      if (scale_valid_p2) begin
+      if (scale_valid_p3) begin
         for (int u = 0; u < SCALE_MULTS; u++) begin
           logic [1:0] r;
           logic [1:0] l;
-          int amount;
           logic signed [HP_W-1:0] value;
-          r = scale_item_p2[u][4:3];
-          l = scale_item_p2[u][2:1];
-          amount = 16 + int'(st_q.mod[l]) - int'(min_exp_q) - int'(block_shift_q);
-          if (amount < 0) amount = 0;
-          value = HP_W'(round_shift(64'(scale_prod_p2[u]), 7'(amount)));
-          if (scale_item_p2[u][0]) st_q.hp[r][l].im <= value;
+          r = scale_item_p3[u][4:3];
+          l = scale_item_p3[u][2:1];
+          value = HP_W'(scale_round_p3[u] >>> scale_amount_p3[u]);
+          if (scale_item_p3[u][0]) st_q.hp[r][l].im <= value;
           else st_q.hp[r][l].re <= value;
         end
       end

@@ -1,7 +1,9 @@
 // Reciprocal frame of level LEVEL. The pivot sits at position 0: its diagonal is
 // normalised in cycle 0 and the reciprocal square root runs over the rest of the frame.
-// Meanwhile the level's column of R-bar is rounded, and the level's filter row before
-// scaling is found by forward substitution through the rows above it.
+// A second one, for the level factor, works on the pivot minus its noise term, which is
+// subtracted in cycle 0 and normalised as the recurrence loads in cycle 1. Meanwhile the
+// level's column of R-bar is rounded, and the level's filter row before scaling is found
+// by forward substitution through the rows above it.
 module dsd_qr_solve
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -23,40 +25,51 @@ module dsd_qr_solve
   localparam int ITEMS = NUM_RX * LEVEL;
   localparam int ITEM_W = 4;
 
-  logic                         valid_q;
-  qr_state_t                    st_q;
-  logic                         in_use;
-  logic        [           1:0] column;
+  typedef logic signed [26:0] half_product_t;
 
-  logic        [    GRAM_W-2:0] pivot_d;
-  logic        [           5:0] pivot_len;
-  logic        [          15:0] rho;
+  logic                           valid_q;
+  qr_state_t                      st_q;
+  logic                           in_use;
+  logic          [           1:0] column;
 
-  logic        [   CYCLE_W-1:0] cycle_next;
-  logic                         item_issue_next;
-  logic        [    ITEM_W-1:0] item_next;
-  logic        [           1:0] item_antenna_next;
-  logic        [           1:0] item_row_next;
-  logic                         item_issue;
-  logic        [           1:0] item_antenna;
-  logic        [           1:0] item_row;
-  logic        [MAX_LAYERS-1:0] row_select;
-  cplx16_t                      coef;
-  ecplx_t                       operand;
+  logic          [    GRAM_W-2:0] pivot_d;
+  logic          [           5:0] pivot_len;
+  logic          [          15:0] rho;
 
-  logic                         item_valid_p1;
-  logic        [           1:0] item_antenna_p1;
-  logic        [           1:0] item_row_p1;
-  logic signed [          33:0] rr_p1;
-  logic signed [          33:0] ii_p1;
-  logic signed [          33:0] ri_p1;
-  logic signed [          33:0] ir_p1;
+  logic signed   [      GRAM_W:0] delta_q;
+  logic          [    GRAM_W-2:0] delta_d;
+  logic          [           5:0] delta_len;
+  logic          [          15:0] delta_mant;
+  logic          [          15:0] delta_rho;
 
-  logic                         item_valid_p2;
-  logic        [           1:0] item_antenna_p2;
-  logic                         item_last_p2;
-  logic signed [          36:0] acc_re_p2;
-  logic signed [          36:0] acc_im_p2;
+  logic          [   CYCLE_W-1:0] cycle_next;
+  logic                           item_issue_next;
+  logic          [    ITEM_W-1:0] item_next;
+  logic          [           1:0] item_antenna_next;
+  logic          [           1:0] item_row_next;
+  logic                           item_issue;
+  logic          [           1:0] item_antenna;
+  logic          [           1:0] item_row;
+  cplx16_t       [MAX_LAYERS-1:0] column_rbar;
+  logic          [MAX_LAYERS-1:0] column_clip;
+  cplx16_t                        coef;
+  ecplx_t                         operand;
+
+  logic                           item_valid_p1;
+  logic          [           1:0] item_antenna_p1;
+  logic          [           1:0] item_row_p1;
+  half_product_t [           1:0] rr_p1;
+  half_product_t [           1:0] ii_p1;
+  half_product_t [           1:0] ri_p1;
+  half_product_t [           1:0] ir_p1;
+
+  logic                           item_valid_p2;
+  logic          [           1:0] item_antenna_p2;
+  logic                           item_last_p2;
+  logic signed   [          36:0] acc_re_p2;
+  logic signed   [          36:0] acc_im_p2;
+  logic signed   [          36:0] base_re_p2;
+  logic signed   [          36:0] base_im_p2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,6 +91,27 @@ module dsd_qr_solve
     pivot_len = 6'(bit_length64(64'(pivot_d)));
   end
 
+  // Pivot minus noise, normalised in cycle 1. A level whose difference is not positive
+  // takes the largest factor, and its recurrence runs on the mantissa of 1.
+  always_comb begin
+    if (delta_q < 1) delta_d = 31'd1;
+    else delta_d = delta_q[GRAM_W-2:0];
+    delta_len = 6'(bit_length64(64'(delta_d)));
+    if (delta_len <= 6'd16) delta_mant = 16'(delta_d << (16 - delta_len));
+    else delta_mant = 16'(delta_d >> (delta_len - 16));
+  end
+
+  dsd_qr_rsqrt #(
+      .START(1)
+  ) u_delta_rsqrt (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .step_en(step_en),
+      .cycle  (cycle),
+      .mant   (delta_mant),
+      .rho    (delta_rho)
+  );
+
   dsd_qr_rsqrt #(
       .START(1)
   ) u_rsqrt (
@@ -89,9 +123,25 @@ module dsd_qr_solve
       .rho    (rho)
   );
 
+  // Column LEVEL of R-bar, from the rows of U that stay put through the frame
+  always_comb begin
+    column_rbar = '0;
+    column_clip = '0;
+    for (int j = 0; j < LEVEL; j++) begin
+      logic signed [63:0] re_value;
+      logic signed [63:0] im_value;
+      re_value = round_shift(64'(st_q.ubar[j][column].re), 7'd6);
+      im_value = round_shift(64'(st_q.ubar[j][column].im), 7'd6);
+      column_rbar[j].re = 16'(saturate(re_value, 16));
+      column_rbar[j].im = 16'(saturate(im_value, 16));
+      column_clip[j] = saturates(re_value, 16) || saturates(im_value, 16);
+    end
+  end
+
   // Forward substitution products, one complex product per cycle from cycle 1, antenna-major.
-  // The item of the next cycle is decoded a cycle ahead, and its row of E is read then.
-  // The coefficient is chosen late, because column LEVEL of R-bar is written in cycle 0.
+  // The item of the next cycle is decoded a cycle ahead, and its row of E and its
+  // coefficient are read then. The coefficient comes from the column above rather than
+  // from the R-bar register, which is written only in cycle 0.
   assign cycle_next = cycle + 1'b1;
   assign item_issue_next = (ITEMS > 0) && (cycle_next >= 4'd1) && (int'(cycle_next) <= ITEMS);
   assign item_next = ITEM_W'(int'(cycle_next) - 1);
@@ -111,52 +161,59 @@ module dsd_qr_solve
       item_issue <= 1'b0;
       item_antenna <= '0;
       item_row <= '0;
-      row_select <= '0;
     end else if (step_en) begin
       item_issue <= item_issue_next;
       item_antenna <= item_antenna_next;
       item_row <= item_row_next;
-      row_select <= MAX_LAYERS'(1) << item_row_next;
     end
   end
 
   always_ff @(posedge clk) begin
     if (step_en) begin
       operand <= st_q.subst[item_row_next][item_antenna_next];
+      coef <= column_rbar[item_row_next];
     end
   end
 
-  always_comb begin
-    coef = '0;
-    for (int j = 0; j < LEVEL; j++) begin
-      if (row_select[j]) coef |= st_q.rbar[rbar_index(2'(j), 2'(LEVEL))];
-    end
-  end
-
+  // Each product is taken in two halves of the coefficient, which the accumulation sums
   always_ff @(posedge clk) begin
     if (step_en) begin
       item_valid_p1 <= item_issue;
       item_antenna_p1 <= item_antenna;
       item_row_p1 <= item_row;
-      rr_p1 <= coef.re * operand.re;
-      ii_p1 <= coef.im * operand.im;
-      ri_p1 <= coef.re * operand.im;
-      ir_p1 <= coef.im * operand.re;
+      rr_p1[1] <= $signed(coef.re[15:8]) * operand.re;
+      ii_p1[1] <= $signed(coef.im[15:8]) * operand.im;
+      ri_p1[1] <= $signed(coef.re[15:8]) * operand.im;
+      ir_p1[1] <= $signed(coef.im[15:8]) * operand.re;
+      rr_p1[0] <= $signed({1'b0, coef.re[7:0]}) * operand.re;
+      ii_p1[0] <= $signed({1'b0, coef.im[7:0]}) * operand.im;
+      ri_p1[0] <= $signed({1'b0, coef.re[7:0]}) * operand.im;
+      ir_p1[0] <= $signed({1'b0, coef.im[7:0]}) * operand.re;
     end
   end
 
-  // Accumulate conj(R-bar) * E over the rows above
+  // Accumulate conj(R-bar) * E over the rows above. Each sum starts from a base register
+  // that is cleared behind the adder after an antenna's last row, so that no select
+  // sits in front of the carry chain.
   always_ff @(posedge clk) begin
     if (step_en) begin
+      logic signed [36:0] sum_re;
+      logic signed [36:0] sum_im;
+      sum_re = base_re_p2 + (37'(rr_p1[1]) <<< 8) + 37'(rr_p1[0]) + (37'(ii_p1[1]) <<< 8) +
+          37'(ii_p1[0]);
+      sum_im = base_im_p2 + (37'(ri_p1[1]) <<< 8) + 37'(ri_p1[0]) - (37'(ir_p1[1]) <<< 8) -
+          37'(ir_p1[0]);
       item_valid_p2 <= item_valid_p1;
       item_antenna_p2 <= item_antenna_p1;
       item_last_p2 <= (int'(item_row_p1) == LEVEL - 1);
-      if (item_row_p1 == 2'd0) begin
-        acc_re_p2 <= 37'(rr_p1) + 37'(ii_p1);
-        acc_im_p2 <= 37'(ri_p1) - 37'(ir_p1);
+      acc_re_p2 <= sum_re;
+      acc_im_p2 <= sum_im;
+      if (!item_valid_p1 || int'(item_row_p1) == LEVEL - 1) begin
+        base_re_p2 <= '0;
+        base_im_p2 <= '0;
       end else begin
-        acc_re_p2 <= acc_re_p2 + 37'(rr_p1) + 37'(ii_p1);
-        acc_im_p2 <= acc_im_p2 + 37'(ri_p1) - 37'(ir_p1);
+        base_re_p2 <= sum_re;
+        base_im_p2 <= sum_im;
       end
     end
   end
@@ -166,6 +223,7 @@ module dsd_qr_solve
       st_q <= in_state;
     end else if (step_en) begin
       if (cycle == 4'd0) begin
+        delta_q <= (GRAM_W + 1)'(st_q.g_diag[0]) - (GRAM_W + 1)'(st_q.vhat[0]);
         st_q.perm[LEVEL] <= column;
         st_q.pivot_d <= pivot_d;
         st_q.pivot_exp <= EXP_W'(int'(pivot_len) - 16);
@@ -173,15 +231,8 @@ module dsd_qr_solve
         else st_q.pivot_mant <= 16'(pivot_d >> (pivot_len - 16));
 
         for (int j = 0; j < LEVEL; j++) begin
-          logic signed [63:0] re_value;
-          logic signed [63:0] im_value;
-          re_value = round_shift(64'(st_q.ubar[j][column].re), 7'd6);
-          im_value = round_shift(64'(st_q.ubar[j][column].im), 7'd6);
-          st_q.rbar[rbar_index(2'(j), 2'(LEVEL))].re <= 16'(saturate(re_value, 16));
-          st_q.rbar[rbar_index(2'(j), 2'(LEVEL))].im <= 16'(saturate(im_value, 16));
-          if (in_use && (saturates(re_value, 16) || saturates(im_value, 16))) begin
-            st_q.num_flag <= 1'b1;
-          end
+          st_q.rbar[rbar_index(2'(j), 2'(LEVEL))] <= column_rbar[j];
+          if (in_use && column_clip[j]) st_q.num_flag <= 1'b1;
         end
 
         if (LEVEL == 0) begin
@@ -191,6 +242,11 @@ module dsd_qr_solve
             st_q.subst[0][r].im <= -SUBST_W'(st_q.hp[r][column].im);
           end
         end
+      end
+
+      if (cycle == 4'd1) begin
+        st_q.delta_positive <= (delta_q >= 1);
+        st_q.delta_exp <= EXP_W'(int'(delta_len) - 16);
       end
 
       // E = conj(h') - rnd(acc, 10), folded into one add
@@ -211,6 +267,7 @@ module dsd_qr_solve
   always_comb begin
     out_state = st_q;
     out_state.pivot_rho = rho;
+    out_state.delta_rho = delta_rho;
   end
   assign out_valid = valid_q;
 

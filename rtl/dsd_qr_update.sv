@@ -1,8 +1,9 @@
-// Update frame of level LEVEL. The reciprocal of the pivot is formed in cycle 0, then
-// shared two-product units compute the pivot's row of U, the ill-conditioning product,
-// the level weight and the Schur complement of the remaining positions, in that order.
-// Two more multipliers scale the level's filter row. On the way out position 0 is
-// dropped and the next level's pivot is moved to the front.
+// Update frame of level LEVEL. The reciprocals of the pivot and of the pivot minus its
+// noise term are formed in cycle 0, then shared two-product units compute the pivot's
+// row of U, the ill-conditioning product, the level weight, the level factor and the
+// Schur complement of the remaining positions, in that order. Two more multipliers, each
+// split in two, scale the level's filter row. The next level's pivot is chosen in cycle
+// 14, and on the way out position 0 is dropped and that pivot is moved to the front.
 module dsd_qr_update
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -27,7 +28,7 @@ module dsd_qr_update
   localparam int ROW_OPS = 2 * REMAINING;
   localparam int SCHUR_OPS = REMAINING * REMAINING;
   localparam int DOT_LATENCY = 3;
-  localparam int EARLY_OPS = 2;
+  localparam int EARLY_OPS = 3;
   localparam int ROW_CYCLES = (ROW_OPS + UNITS - 1) / UNITS;
   localparam int EARLY_START = 1 + ROW_CYCLES;
   localparam int EARLY_CYCLES = (EARLY_OPS + UNITS - 1) / UNITS;
@@ -35,11 +36,13 @@ module dsd_qr_update
   localparam int FILT_MULTS = 2;
   localparam int UBAR_LEVEL = (LEVEL < MAX_LAYERS - 1) ? LEVEL : 0;
 
-  // Sources of the b operand, one-hot: reciprocal, ILL, noise reciprocal, row of U
+  // Sources of the b operand, one-hot: reciprocal, ILL, noise reciprocal, factor
+  // reciprocal, row of U
   localparam int B_RECIP = 0;
   localparam int B_ILL = 1;
   localparam int B_NOISE = 2;
-  localparam int B_ROW = 3;
+  localparam int B_FACTOR = 3;
+  localparam int B_ROW = 4;
   localparam int B_SOURCES = B_ROW + 2 * MAX_LAYERS;
   localparam int D_SOURCES = 2 * MAX_LAYERS;
 
@@ -48,7 +51,8 @@ module dsd_qr_update
     OP_ROW,
     OP_SCHUR,
     OP_ILL,
-    OP_WEIGHT
+    OP_WEIGHT,
+    OP_FACTOR
   } op_kind_e;
 
   typedef struct packed {
@@ -64,6 +68,9 @@ module dsd_qr_update
   logic      [           2:0] count;
 
   logic      [          15:0] recip_q;
+  logic      [          15:0] factor_recip_q;
+  logic      [           1:0] pivot_q;
+  qr_state_t                  remaining_state;
   ucplx_t    [MAX_LAYERS-1:0] row_q;
 
   logic      [   CYCLE_W-1:0] cycle_next;
@@ -76,44 +83,50 @@ module dsd_qr_update
   typedef logic signed [22:0] dot_narrow_t;
   typedef logic signed [56:0] dot_result_t;
   typedef logic signed [34:0] scaled_t;
+  typedef logic signed [26:0] scaled_part_t;
   typedef logic signed [57:0] dot_halves_t;
 
-  dot_wide_t   [ UNITS-1:0]                      dot_a;
-  dot_narrow_t [ UNITS-1:0]                      dot_b;
-  dot_wide_t   [ UNITS-1:0]                      dot_c;
-  dot_narrow_t [ UNITS-1:0]                      dot_d;
-  dot_result_t [ UNITS-1:0]                      dot_addend;
-  logic        [ UNITS-1:0]                      dot_negate_ab;
-  logic        [ UNITS-1:0]                      dot_negate_cd;
-  dot_result_t [ UNITS-1:0]                      dot_result;
+  dot_wide_t    [     UNITS-1:0]                      dot_a;
+  dot_narrow_t  [     UNITS-1:0]                      dot_b;
+  dot_wide_t    [     UNITS-1:0]                      dot_c;
+  dot_narrow_t  [     UNITS-1:0]                      dot_d;
+  dot_result_t  [     UNITS-1:0]                      dot_addend;
+  logic         [     UNITS-1:0]                      dot_negate_ab;
+  logic         [     UNITS-1:0]                      dot_negate_cd;
+  dot_result_t  [     UNITS-1:0]                      dot_result;
 
-  dot_wide_t   [ UNITS-1:0]                      a_next;
-  dot_wide_t   [ UNITS-1:0]                      c_next;
-  dot_result_t [ UNITS-1:0]                      addend_next;
-  logic        [ UNITS-1:0]                      negate_ab_next;
-  logic        [ UNITS-1:0]                      negate_cd_next;
-  logic        [ UNITS-1:0][B_SOURCES-1:0]       b_select_next;
-  logic        [ UNITS-1:0][D_SOURCES-1:0]       d_select_next;
-  logic        [ UNITS-1:0][B_SOURCES-1:0]       b_select_q;
-  logic        [ UNITS-1:0][D_SOURCES-1:0]       d_select_q;
+  dot_wide_t    [     UNITS-1:0]                      a_next;
+  dot_wide_t    [     UNITS-1:0]                      c_next;
+  dot_result_t  [     UNITS-1:0]                      addend_next;
+  logic         [     UNITS-1:0]                      negate_ab_next;
+  logic         [     UNITS-1:0]                      negate_cd_next;
+  logic         [     UNITS-1:0][B_SOURCES-1:0]       b_select_next;
+  logic         [     UNITS-1:0][D_SOURCES-1:0]       d_select_next;
+  logic         [     UNITS-1:0][B_SOURCES-1:0]       b_select_q;
+  logic         [     UNITS-1:0][D_SOURCES-1:0]       d_select_q;
 
-  logic        [       5:0]                      ubar_shift_q;
-  logic        [       5:0]                      weight_shift_q;
-  logic        [ UNITS-1:0]                      row_clip;
-  logic        [ UNITS-1:0][   UBAR_W-1:0]       row_value;
-  logic        [ UNITS-1:0]                      schur_clip;
-  gram_t       [ UNITS-1:0]                      schur_value;
-  logic        [ UNITS-1:0]                      ill_hit;
-  logic        [ UNITS-1:0][ WEIGHT_W-1:0]       weight_value;
+  logic         [           5:0]                      ubar_shift_q;
+  logic         [           5:0]                      weight_shift_q;
+  logic         [           5:0]                      factor_shift_q;
+  logic         [     UNITS-1:0]                      row_clip;
+  logic         [     UNITS-1:0][   UBAR_W-1:0]       row_value;
+  logic         [     UNITS-1:0]                      schur_clip;
+  gram_t        [     UNITS-1:0]                      schur_value;
+  logic         [     UNITS-1:0]                      ill_hit;
+  logic         [     UNITS-1:0][ WEIGHT_W-1:0]       weight_value;
+  logic         [     UNITS-1:0][ FACTOR_W-1:0]       factor_value;
 
-  scaled_t     [NUM_RX-1:0][          1:0]       scaled_q;
-  logic        [       5:0]                      scaled_len_q;
-  logic        [       5:0]                      row_shift_q;
-  logic        [       5:0]                      mant_shift_q;
-  logic        [      34:0]                      magnitude_or;
-  logic        [NUM_RX-1:0][          1:0]       mant_high_q;
-  logic        [NUM_RX-1:0][          1:0]       mant_low_q;
-  logic        [NUM_RX-1:0][          1:0][17:0] mant_halves_q;
+  scaled_part_t [FILT_MULTS-1:0]                      scaled_high_q;
+  scaled_part_t [FILT_MULTS-1:0]                      scaled_low_q;
+  logic         [FILT_MULTS-1:0][          2:0]       scaled_item_q;
+  scaled_t      [    NUM_RX-1:0][          1:0]       scaled_q;
+  logic         [           5:0]                      scaled_len_q;
+  logic         [           5:0]                      row_shift_q;
+  logic         [           5:0]                      mant_shift_q;
+  logic         [          34:0]                      magnitude_or;
+  logic         [    NUM_RX-1:0][          1:0]       mant_high_q;
+  logic         [    NUM_RX-1:0][          1:0]       mant_low_q;
+  logic         [    NUM_RX-1:0][          1:0][17:0] mant_halves_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,7 +141,7 @@ module dsd_qr_update
   assign in_use = (3'(LEVEL) < st_q.nt);
   assign count  = in_use ? st_q.nt - 3'(LEVEL) : 3'd0;
 
-  // Operation list: row of U, ill-conditioning and weight, Schur components
+  // Operation list: row of U, ill-conditioning, weight and factor, Schur components
   function automatic op_t row_op(input int index);
     op_t o;
     o.kind = OP_ROW;
@@ -143,26 +156,34 @@ module dsd_qr_update
     o = '0;
     if (index == 0) o.kind = OP_ILL;
     if (index == 1) o.kind = OP_WEIGHT;
+    if (index == 2) o.kind = OP_FACTOR;
     return o;
   endfunction
 
+  // Diagonal components come first, so that the next pivot can be chosen early
   function automatic op_t schur_op(input int index);
     op_t o;
     int  n;
     o = '0;
     n = 0;
     for (int i = 1; i <= REMAINING; i++) begin
-      for (int j = i; j <= REMAINING; j++) begin
+      if (n == index) begin
+        o.kind = OP_SCHUR;
+        o.row  = 2'(i);
+        o.col  = 2'(i);
+      end
+      n++;
+    end
+    for (int i = 1; i <= REMAINING; i++) begin
+      for (int j = i + 1; j <= REMAINING; j++) begin
         for (int part = 0; part < 2; part++) begin
-          if (part == 0 || i != j) begin
-            if (n == index) begin
-              o.kind = OP_SCHUR;
-              o.row  = 2'(i);
-              o.col  = 2'(j);
-              o.imag = part[0];
-            end
-            n++;
+          if (n == index) begin
+            o.kind = OP_SCHUR;
+            o.row  = 2'(i);
+            o.col  = 2'(j);
+            o.imag = part[0];
           end
+          n++;
         end
       end
     end
@@ -252,6 +273,10 @@ module dsd_qr_update
           a_next[u] = 32'(st_q.pivot_d);
           b_select_next[u][B_NOISE] = 1'b1;
         end
+        OP_FACTOR: begin
+          a_next[u] = 32'(st_q.pivot_d);
+          b_select_next[u][B_FACTOR] = 1'b1;
+        end
         default: ;
       endcase
     end
@@ -284,6 +309,7 @@ module dsd_qr_update
       if (b_select_q[u][B_RECIP]) dot_b[u] |= 23'(recip_q);
       if (b_select_q[u][B_ILL]) dot_b[u] |= 23'(st_q.ill);
       if (b_select_q[u][B_NOISE]) dot_b[u] |= 23'(st_q.noise_recip);
+      if (b_select_q[u][B_FACTOR]) dot_b[u] |= 23'(factor_recip_q);
       for (int k = 0; k < MAX_LAYERS; k++) begin
         if (b_select_q[u][B_ROW+2*k]) dot_b[u] |= 23'(row_q[k].re);
         if (b_select_q[u][B_ROW+2*k+1]) dot_b[u] |= 23'(row_q[k].im);
@@ -324,6 +350,7 @@ module dsd_qr_update
     for (int u = 0; u < UNITS; u++) begin
       dot_halves_t row_halves;
       dot_halves_t weight_halves;
+      dot_halves_t factor_halves;
       logic        row_high;
       logic        row_low;
 
@@ -345,6 +372,13 @@ module dsd_qr_update
       weight_halves = (dot_halves_t'(dot_result[u]) <<< 1) >>> weight_shift_q;
       if (weight_halves >= dot_halves_t'(2 * 65536 - 1)) weight_value[u] = '1;
       else weight_value[u] = WEIGHT_W'((18'(weight_halves) + 18'd1) >> 1);
+
+      factor_halves = (dot_halves_t'(dot_result[u]) <<< 1) >>> factor_shift_q;
+      if (!st_q.delta_positive || factor_halves >= dot_halves_t'(2 * 65536 - 1)) begin
+        factor_value[u] = FACTOR_MAX;
+      end else begin
+        factor_value[u] = FACTOR_W'((18'(factor_halves) + 18'd1) >> 1);
+      end
     end
   end
 
@@ -363,6 +397,8 @@ module dsd_qr_update
       if (cycle == 4'd0) begin
         int weight_shift;
         recip_q <= 16'((32'(st_q.pivot_rho) * 32'(st_q.pivot_rho)) >> 15);
+        factor_recip_q <= 16'((32'(st_q.delta_rho) * 32'(st_q.delta_rho)) >> 15);
+        factor_shift_q <= 6'(20 + int'(st_q.delta_exp));
         ubar_shift_q <= 6'(15 + int'(st_q.pivot_exp));
         weight_shift = 54 + 2 * int'(st_q.grid_shift) + int'(st_q.noise_exp) - int'(st_q.gram_len);
         if (weight_shift < 0) weight_shift = 0;
@@ -415,26 +451,39 @@ module dsd_qr_update
           OP_WEIGHT: begin
             st_q.weight[LEVEL] <= weight_value[u];
           end
+          OP_FACTOR: begin
+            st_q.factor[LEVEL] <= factor_value[u];
+          end
           default: ;
         endcase
       end
 
-      // Filter row: scale by the reciprocal, find the row shift, round the mantissas
+      // Filter row: scale by the reciprocal in two halves of it and sum them a cycle later,
+      // find the row shift, round the mantissas
       if (int'(cycle) >= 1 && int'(cycle) < 1 + NUM_RX * 2 / FILT_MULTS) begin
         for (int u = 0; u < FILT_MULTS; u++) begin
           logic [2:0] item;
           logic signed [SUBST_W-1:0] x;
           item = 3'((int'(cycle) - 1) * FILT_MULTS + u);
           x = item[0] ? st_q.subst[LEVEL][item[2:1]].im : st_q.subst[LEVEL][item[2:1]].re;
-          scaled_q[item[2:1]][item[0]] <= x * $signed({1'b0, recip_q});
+          scaled_item_q[u] <= item;
+          scaled_high_q[u] <= x * $signed({1'b0, recip_q[15:8]});
+          scaled_low_q[u]  <= x * $signed({1'b0, recip_q[7:0]});
         end
       end
 
-      if (cycle == 4'd5) begin
-        scaled_len_q <= 6'(bit_length64(64'(magnitude_or)));
+      if (int'(cycle) >= 2 && int'(cycle) < 2 + NUM_RX * 2 / FILT_MULTS) begin
+        for (int u = 0; u < FILT_MULTS; u++) begin
+          scaled_q[scaled_item_q[u][2:1]][scaled_item_q[u][0]] <=
+              (scaled_t'(scaled_high_q[u]) <<< 8) + scaled_t'(scaled_low_q[u]);
+        end
       end
 
       if (cycle == 4'd6) begin
+        scaled_len_q <= 6'(bit_length64(64'(magnitude_or)));
+      end
+
+      if (cycle == 4'd7) begin
         int shift;
         int mant_shift;
         shift = int'(st_q.gram_len) + int'(st_q.pivot_exp) - int'(st_q.grid_shift) - 9 -
@@ -452,7 +501,7 @@ module dsd_qr_update
       end
 
       // Mantissas over two cycles: twice the shifted value and its clamp, then the round
-      if (cycle == 4'd7) begin
+      if (cycle == 4'd8) begin
         st_q.filt_exp[LEVEL] <= row_shift_q;
         for (int r = 0; r < NUM_RX; r++) begin
           for (int part = 0; part < 2; part++) begin
@@ -465,7 +514,7 @@ module dsd_qr_update
         end
       end
 
-      if (cycle == 4'd8) begin
+      if (cycle == 4'd9) begin
         for (int r = 0; r < NUM_RX; r++) begin
           for (int part = 0; part < 2; part++) begin
             logic signed [15:0] mant;
@@ -481,8 +530,25 @@ module dsd_qr_update
     end
   end
 
+  // The last diagonal is written by the end of cycle 12, so the pivot can be chosen in
+  // cycle 14 and the path into the next frame holds the move alone
+  assign remaining_state = shift_down(st_q);
+
+  always_ff @(posedge clk) begin
+    if (step_en && cycle == 4'd14) begin
+      pivot_q <= pivot_position(
+          remaining_state.g_diag,
+          remaining_state.orig,
+          st_q.nt,
+          st_q.ns,
+          st_q.order_modified,
+          3'(LEVEL + 1)
+      );
+    end
+  end
+
   always_comb begin
-    if (LEVEL < MAX_LAYERS - 1) out_state = pivot_to_front(shift_down(st_q), 3'(LEVEL + 1));
+    if (LEVEL < MAX_LAYERS - 1) out_state = move_to_front(remaining_state, pivot_q);
     else out_state = st_q;
   end
   assign out_valid = valid_q;

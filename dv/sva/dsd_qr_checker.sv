@@ -27,8 +27,10 @@ module dsd_qr_checker
   logic [   ORDER_W-1:0] head_q;
   logic [   ORDER_W-1:0] tail_q;
   logic [POSITION_W-1:0] order_q          [ORDER_DEPTH];
+  logic                  bypass_q         [ORDER_DEPTH];
   logic [POSITION_W-1:0] leaving_position;
   logic                  order_error;
+  logic                  bypass_error;
 
   assign accept = inbuf_qr_valid && qr_inbuf_ready;
   assign leave = qr_rot_valid && rot_qr_ready;
@@ -36,6 +38,8 @@ module dsd_qr_checker
     qr_rot_group.slot, qr_rot_group.last, qr_rot_group.symbol, qr_rot_group.prb, qr_rot_group.sub
   };
   assign order_error = leave && (in_flight_q == 0 || order_q[head_q] != leaving_position);
+  assign bypass_error = leave && in_flight_q != 0 && bypass_q[head_q] &&
+      (qr_rot_group.perm != '0 || qr_rot_group.weight != '0 || qr_rot_group.factor != '0);
 
   // Cycles since the last accepted group
   always_ff @(posedge clk or negedge rst_n) begin
@@ -69,6 +73,7 @@ module dsd_qr_checker
           inbuf_qr_group.prb,
           inbuf_qr_group.sub
         };
+        bypass_q[tail_q] <= (inbuf_qr_group.sigma2 == '0) || (inbuf_qr_group.erase != '0);
         tail_q <= tail_q + 1'b1;
       end
       if (leave) head_q <= head_q + 1'b1;
@@ -111,6 +116,11 @@ module dsd_qr_checker
   assert_order :
   assert property (@(posedge clk) disable iff (!rst_n) !order_error)
   else $error("dsd_qr: group left out of order or without entering");
+
+  // A group with sigma^2 = 0 or an input erase bit leaves without a decomposition
+  assert_bypass_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) !bypass_error)
+  else $error("dsd_qr: erased group left with a permutation, weights or level factors");
 
   assert_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight_q <= (ORDER_W + 1)'(ORDER_DEPTH - 1))

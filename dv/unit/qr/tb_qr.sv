@@ -18,6 +18,8 @@ module tb_qr;
     CH_SATURATED,
     CH_EXTREME,
     CH_RANDOM_BITS,
+    CH_TINY_SIGMA,
+    CH_NEAR_LIMIT,
     CH_KINDS
   } channel_e;
 
@@ -62,6 +64,9 @@ module tb_qr;
   int sent_other[$];
   int zero_column_checked;
   int tiny_huge_checked;
+  int near_limit_hit[4];
+  int factor_saturated;
+  int tiny_sigma_checked;
   job_cfg_t accepted_cfg[$];
   logic [ILL_COND_W-1:0] accepted_ill[$];
   int in_flight[NUM_SLOTS];
@@ -181,9 +186,47 @@ module tb_qr;
         group.sigma2 = $urandom;
         if (group.sigma2 == 0) group.sigma2 = 1;
       end
+      CH_TINY_SIGMA: group.sigma2 = 32'($urandom_range(1, 3));
+      CH_NEAR_LIMIT: set_near_limit(group, column);
       default: ;
     endcase
     return group;
+  endfunction
+
+  // Noise that puts the column just above the ill-conditioning limit, where
+  // |h|^2 = ILL sigma^2 / 256, or a little below it for one group in four. The column is
+  // made the weakest so that it is the first pivot under the standard ordering. With
+  // ILL_COND = 0 the noise is 4 to 4096 times the column's energy.
+  function automatic void set_near_limit(inout group_t group, input int column);
+    longint energy;
+    longint noise;
+    int column_scale;
+    column_scale = 1 << $urandom_range(4, 9);
+    energy = 0;
+    for (int r = 0; r < NUM_RX; r++) begin
+      for (int l = 0; l < MAX_LAYERS; l++) begin
+        group.h[r][l] = random_entry((l == column) ? column_scale : 8 * column_scale);
+      end
+      energy += longint'(group.h[r][column].re) * group.h[r][column].re +
+          longint'(group.h[r][column].im) * group.h[r][column].im;
+    end
+    if (energy == 0) begin
+      group.h[0][column].re = 16'(column_scale);
+      energy = longint'(column_scale) * column_scale;
+    end
+    if (ill_cond == 0) begin
+      noise = energy << $urandom_range(2, 12);
+    end else begin
+      longint limit;
+      longint margin;
+      limit  = (energy * 256) / ill_cond;
+      margin = limit >> $urandom_range(7, 12);
+      if (margin == 0) margin = 1;
+      noise = ($urandom_range(0, 3) == 0) ? limit + margin : limit - margin;
+    end
+    if (noise < 1) noise = 1;
+    if (noise > longint'(32'hFFFF_FFFF)) noise = longint'(32'hFFFF_FFFF);
+    group.sigma2 = SIGMA2_W'(noise);
   endfunction
 
   function automatic job_cfg_t make_cfg();
@@ -204,6 +247,9 @@ module tb_qr;
     for (int k = 0; k < MAX_LAYERS; k++) begin
       if (got.weight[k] != want.weight[k]) begin
         $display("  weight[%0d] %0d, expected %0d", k, got.weight[k], want.weight[k]);
+      end
+      if (got.factor[k] != want.factor[k]) begin
+        $display("  factor[%0d] %0d, expected %0d", k, got.factor[k], want.factor[k]);
       end
       if (got.filt_exp[k] != want.filt_exp[k]) begin
         $display("  filt_exp[%0d] %0d, expected %0d", k, got.filt_exp[k], want.filt_exp[k]);
@@ -230,9 +276,17 @@ module tb_qr;
   // Robustness rules of the QR chapter, checked on the expected record: an all-zero
   // column in use is ill-conditioned at any noise level, and a tiny column beside a
   // huge one ends as an erasure under the standard ordering.
-  task automatic check_robustness(input qr_out_t want, input job_cfg_t cfg, input channel_e kind,
-                                  input int column, input int other);
-    if (want.erase[ERASE_SIGMA0] || want.erase[ERASE_SATURATED]) return;
+  task automatic check_robustness(input qr_out_t want, input group_t group, input job_cfg_t cfg,
+                                  input channel_e kind, input int column, input int other,
+                                  input logic [ILL_COND_W-1:0] ill);
+    if (group.sigma2 == 0 || group.erase != 0) begin
+      if (want.factor != '0) begin
+        $error("tb_qr: erased group carries level factors %h", want.factor);
+        errors++;
+      end
+      return;
+    end
+    check_factors(want, cfg, kind, column, ill);
     if (kind == CH_ZERO_COLUMN && column < int'(cfg.nt)) begin
       zero_column_checked++;
       if (!want.erase[ERASE_ILL_COND]) begin
@@ -248,6 +302,48 @@ module tb_qr;
         errors++;
       end
     end
+  endtask
+
+  // Level factors against the ill-conditioning test of the QR chapter. A factor is
+  // r^2 / (r^2 - sigma^2 alpha^2) in Q5.11, so it is never below 1. A level that passes
+  // the test has r^2 - sigma^2 alpha^2 > ILL sigma^2 alpha^2, so its factor is below
+  // 1 + 256 / ILL (ILL in Q8.8), and the check allows 2^-13 for the reciprocals. An
+  // all-zero column keeps r^2 = sigma^2 alpha^2 exactly and takes the largest factor.
+  task automatic check_factors(input qr_out_t want, input job_cfg_t cfg, input channel_e kind,
+                               input int column, input logic [ILL_COND_W-1:0] ill);
+    real limit;
+    bit  passed;
+    passed = !want.erase[ERASE_ILL_COND];
+    limit  = (ill == 0) ? 1.0e9 : 2048.0 * (256.0 + real'(ill)) / real'(ill);
+    for (int k = 0; k < MAX_LAYERS; k++) begin
+      if (k >= int'(cfg.nt)) begin
+        if (want.factor[k] != 0) begin
+          $error("tb_qr: unused level %0d has factor %0d", k, want.factor[k]);
+          errors++;
+        end
+        continue;
+      end
+      if (want.factor[k] < 2047) begin
+        $error("tb_qr: level %0d factor %0d is below 1", k, want.factor[k]);
+        errors++;
+      end
+      if (passed && limit < 65535.0 && real'(want.factor[k]) > limit * (1.0 + 1.0 / 8192.0) + 1.0)
+      begin
+        $error("tb_qr: level %0d factor %0d above %0.1f for ILL_COND %0d", k, want.factor[k],
+               limit, ill);
+        errors++;
+      end
+      if (passed && want.factor[k] == FACTOR_MAX) factor_saturated++;
+      if (kind == CH_ZERO_COLUMN && int'(want.perm[k]) == column && want.factor[k] != FACTOR_MAX)
+      begin
+        $error("tb_qr: zero column %0d at level %0d has factor %0d", column, k, want.factor[k]);
+        errors++;
+      end
+      if (kind == CH_NEAR_LIMIT && passed && int'(want.perm[k]) == column && ill != 0 &&
+          real'(want.factor[k]) >= 0.97 * ((limit < 65535.0) ? limit : 65535.0))
+        near_limit_hit[cfg.mod[column]]++;
+    end
+    if (kind == CH_TINY_SIGMA && passed) tiny_sigma_checked++;
   endtask
 
   // Accepted groups and their expected results
@@ -296,8 +392,8 @@ module tb_qr;
           $error("tb_qr: output %0d differs from the model", compared);
           errors++;
         end
-        check_robustness(want, cfg, sent_kind.pop_front(), sent_column.pop_front(),
-                         sent_other.pop_front());
+        check_robustness(want, group, cfg, sent_kind.pop_front(), sent_column.pop_front(),
+                         sent_other.pop_front(), ill);
         if (want.erase[ERASE_ILL_COND]) erased_ill++;
         if (want.erase[ERASE_NUMERIC]) erased_numeric++;
         compared++;
@@ -464,6 +560,9 @@ module tb_qr;
     erased_numeric = 0;
     zero_column_checked = 0;
     tiny_huge_checked = 0;
+    near_limit_hit = '{default: 0};
+    factor_saturated = 0;
+    tiny_sigma_checked = 0;
     ready_percent = 100;
     min_interval = 1 << 30;
     max_latency = 0;
@@ -513,6 +612,28 @@ module tb_qr;
     ill_cond = 16'h0100;
     run_job(1, make_cfg(), 20, 0, -1);
     wait_drained();
+
+    // Columns at the ill-conditioning limit and tiny noise, at every modulation, under
+    // the reset threshold, ILL_COND = 0 and 1 and a threshold of 1.0
+    for (int t = 0; t < 4; t++) begin
+      case (t)
+        0: ill_cond = ILL_COND_RESET;
+        1: ill_cond = 16'd0;
+        2: ill_cond = 16'd1;
+        default: ill_cond = 16'h0100;
+      endcase
+      for (int mod = 0; mod < 4; mod++) begin
+        for (int order = 0; order < 2; order++) begin
+          job_cfg_t cfg;
+          cfg = make_cfg();
+          cfg.order_modified = 1'(order);
+          for (int l = 0; l < MAX_LAYERS; l++) cfg.mod[l] = mod_e'(mod);
+          run_job(1'(mod % 2), cfg, 6, 0, CH_NEAR_LIMIT);
+          run_job(1'(mod % 2), cfg, 2, 0, CH_TINY_SIGMA);
+        end
+      end
+    end
+    wait_drained();
     ill_cond = ILL_COND_RESET;
 
     // Flush with groups in flight, then more traffic
@@ -538,9 +659,20 @@ module tb_qr;
              erased_ill, erased_numeric);
     $display("tb_qr: %0d zero-column and %0d tiny-beside-huge groups checked for erasure",
              zero_column_checked, tiny_huge_checked);
+    $display(
+        "tb_qr: level factors near 1 + 1/ILL_COND: %0d QPSK, %0d 16-QAM, %0d 64-QAM, %0d 256-QAM",
+        near_limit_hit[0], near_limit_hit[1], near_limit_hit[2], near_limit_hit[3]);
+    $display("tb_qr: %0d level factors saturated without erasure", factor_saturated);
+    $display("tb_qr: %0d groups with tiny noise passed the ill-conditioning test",
+             tiny_sigma_checked);
     if (erased_ill == 0 || erased_numeric == 0 || zero_column_checked == 0 ||
         tiny_huge_checked == 0) begin
       $error("tb_qr: an erasure reason was never exercised");
+      errors++;
+    end
+    if (near_limit_hit[0] == 0 || near_limit_hit[1] == 0 || near_limit_hit[2] == 0 ||
+        near_limit_hit[3] == 0 || factor_saturated == 0 || tiny_sigma_checked == 0) begin
+      $error("tb_qr: a level factor case was never exercised");
       errors++;
     end
     if (errors == 0) $display("TEST PASSED");

@@ -70,7 +70,8 @@ carries ``ERASE_MISSING``. Filler groups have σ² = 0 and zero channel entries.
 group through in order, erased or not. The rotation takes one QR group and its
 four ``rx_t`` records, allocates four tags in RE order (the last RE of the job
 marked ``last`` in its reorder-buffer metadata) and writes four ``re_t``
-records to the dispatcher. An RE is erased when its group's erase bits are set
+records to the dispatcher. Each carries its own ȳ and the group's R̄, weights
+and level factors unchanged. An RE is erased when its group's erase bits are set
 or its own ȳ saturates.
 
 The rotation computes, for level k and antenna r,

@@ -195,6 +195,7 @@ module dsd_dispatch
     task_p1.ybar      = store_read_re.ybar;
     task_p1.rbar      = store_read_re.rbar;
     task_p1.weight    = store_read_re.weight;
+    task_p1.factor    = store_read_re.factor;
     task_p1.t1        = re_cfg_p1.t1;
     task_p1.b         = re_cfg_p1.b;
     task_p1.cap       = re_cfg_p1.cap;

@@ -67,6 +67,7 @@ module dsd_rotate
     mod_e [MAX_LAYERS-1:0] level_mod;
     cplx16_t [NUM_RBAR-1:0] rbar;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;
+    logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;
   } re_meta_t;
 
   typedef struct packed {
@@ -188,6 +189,7 @@ module dsd_rotate
     group_meta_next.layer_mod = jp_cfg[qr_rot_group.slot].mod;
     group_meta_next.rbar = qr_rot_group.rbar;
     group_meta_next.weight = qr_rot_group.weight;
+    group_meta_next.factor = qr_rot_group.factor;
     for (int k = 0; k < MAX_LAYERS; k++) begin
       if (k < int'(jp_cfg[qr_rot_group.slot].nt)) begin
         group_meta_next.level_mod[k] = jp_cfg[qr_rot_group.slot].mod[qr_rot_group.perm[k]];
@@ -443,6 +445,7 @@ module dsd_rotate
     disp_next.ybar = out_data.ybar;
     disp_next.rbar = out_data.meta.rbar;
     disp_next.weight = out_data.meta.weight;
+    disp_next.factor = out_data.meta.factor;
   end
 
   // Two-entry buffer to the dispatcher

@@ -194,7 +194,7 @@ module tb_dispatch;
               if (disp_eng_task.tag !== re.tag || disp_eng_task.slot !== re.slot ||
                   disp_eng_task.nt !== re.nt || disp_eng_task.level_mod !== re.level_mod ||
                   disp_eng_task.ybar !== re.ybar || disp_eng_task.rbar !== re.rbar ||
-                  disp_eng_task.weight !== re.weight) begin
+                  disp_eng_task.weight !== re.weight || disp_eng_task.factor !== re.factor) begin
                 fail($sformatf("task tag %0h does not match RE tag %0h", disp_eng_task.tag, re.tag
                      ));
               end

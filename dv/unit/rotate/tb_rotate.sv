@@ -176,6 +176,7 @@ module tb_rotate;
         default: group.filt_exp[k] = FILT_EXP_W'(16 + $urandom % 8);
       endcase
       group.weight[k] = WEIGHT_W'($urandom);
+      group.factor[k] = FACTOR_W'($urandom);
     end
     for (int i = 0; i < NUM_RBAR; i++) begin
       group.rbar[i] = cplx16_t'($urandom);
@@ -205,6 +206,7 @@ module tb_rotate;
       end
       re.rbar   = group.rbar;
       re.weight = group.weight;
+      re.factor = group.factor;
       expect_re.push_back(re);
       meta.slot = SLOT_W'(slot);
       meta.last = last && (e == GROUP_RES - 1);

@@ -134,13 +134,15 @@ module dsd_engine
     return r;
   endfunction
 
-  // Stage 0: result hand-over, load, issue
+  // Stage 0: result hand-over, load, issue, order terms of the last entry
   ctx_t issue_ctx;
   side_t issue_side;
   logic [INC_W-1:0] issue_inc;
   logic [MAX_LAYERS-2:0][3:0][PROD_W-1:0] issue_prod;
-  logic [Q_MAX-1:0][CENTRE_W-1:0] flip_err;
-  logic [1:0][CENTRE_W-1:0] flip_err_hat;
+  logic [Q_MAX-1:0][ERR_W-1:0] flip_err;
+  logic [1:0][ERR_W-1:0] flip_err_hat;
+  logic [Q_MAX-1:0][ORDER_ERR_W-1:0] flip_order_err;
+  logic [1:0][ORDER_ERR_W-1:0] flip_order_err_hat;
   logic [Q_MAX-1:0][VALUE_W-1:0] flip_value;
 
   always_comb begin
@@ -196,14 +198,27 @@ module dsd_engine
     issue_side.prod = issue_prod;
     issue_side.rank_err = flip_err;
     issue_side.rank_err_hat = flip_err_hat;
+    issue_side.rank_order_err = flip_order_err;
+    issue_side.rank_order_err_hat = flip_order_err_hat;
     issue_side.rank.value = flip_value;
     issue_side.action = ACT_NONE;
   end
+
+  // The level entered in the last pass gets its order terms here, before the first
+  // stage of the next pass reads them
+  logic [LEVEL_W-1:0] fill_level;
+  logic [1:0][K_MAX-1:0][ORDER_W-1:0] order_fill;
+
+  assign fill_level = side_q[0].action_level;
 
   always_comb begin
     ring_d[1] = issue_ctx;
     if (issue_valid) begin
       ring_d[1].visits = issue_ctx.visits + 1'b1;
+    end
+    if (issue_valid && (side_q[0].action == ACT_ENTER)) begin
+      ring_d[1].front[fill_level].order_re = order_fill[0];
+      ring_d[1].front[fill_level].order_im = order_fill[1];
     end
     side_d[1] = issue_side;
   end
@@ -229,14 +244,20 @@ module dsd_engine
   side_t head_side;
   logic [Q_MAX-1:0][DIST_W-1:0] square_term;
   logic [1:0][DIST_W-1:0] square_term_hat;
+  logic [Q_MAX-1:0][ORDER_W-1:0] square_order_term;
+  logic [1:0][ORDER_W-1:0] square_order_term_hat;
 
   always_comb begin
     head_side_in = side_q[1];
+    head_side_in.entry_factor = stage_ctx[1].re.factor[side_q[1].entry_level];
+    head_side_in.entry_mod = stage_ctx[1].re.level_mod[side_q[1].entry_level];
     head_side_in.metric = sum_metric;
     head_side_in.pass = sum_pass;
     head_side_in.entry_centre = sum_centre;
     head_side_in.rank_term = square_term;
     head_side_in.rank_term_hat = square_term_hat;
+    head_side_in.rank_order_term = square_order_term;
+    head_side_in.rank_order_term_hat = square_order_term_hat;
   end
 
   dsd_s1_engine u_s1 (
@@ -256,7 +277,8 @@ module dsd_engine
   assign ring_d[2] = head_ctx;
   assign side_d[2] = head_side;
 
-  // Stage 2: zigzags of the entered level, decisions
+  // Stage 2: shifted centre and zigzags of the entered level, decisions
+  shift_t zigzag_shift;
   zigzag_t zigzag_re;
   zigzag_t zigzag_im;
   ctx_t s2_decide_ctx;
@@ -264,6 +286,7 @@ module dsd_engine
 
   always_comb begin
     decide_side_in = side_q[2];
+    decide_side_in.entry_shift = zigzag_shift;
     decide_side_in.zz_re = zigzag_re;
     decide_side_in.zz_im = zigzag_im;
     if (stage_ctx[2].state == CTX_ENTRY) begin
@@ -273,38 +296,57 @@ module dsd_engine
   end
 
   dsd_s2_engine u_s2 (
-      .flip_ctx_p0       (stage_ctx[0]),
-      .flip_err_p0       (flip_err),
-      .flip_err_hat_p0   (flip_err_hat),
-      .flip_value_p0     (flip_value),
-      .square_side_p1    (side_q[1]),
-      .square_term_p1    (square_term),
-      .square_term_hat_p1(square_term_hat),
-      .decide_ctx_p2     (s1_decide_ctx),
-      .decide_side_p2    (s1_decide_side),
-      .decide_ctx_out_p2 (s2_decide_ctx),
-      .decide_side_out_p2(s2_decide_side),
-      .pick_ctx_p3       (s1_climb_ctx),
-      .pick_side_p3      (side_q[3]),
-      .pick_ctx_out_p3   (s2_pick_ctx)
+      .flip_ctx_p0             (stage_ctx[0]),
+      .flip_err_p0             (flip_err),
+      .flip_err_hat_p0         (flip_err_hat),
+      .flip_order_err_p0       (flip_order_err),
+      .flip_order_err_hat_p0   (flip_order_err_hat),
+      .flip_value_p0           (flip_value),
+      .square_side_p1          (side_q[1]),
+      .square_term_p1          (square_term),
+      .square_term_hat_p1      (square_term_hat),
+      .square_order_term_p1    (square_order_term),
+      .square_order_term_hat_p1(square_order_term_hat),
+      .decide_ctx_p2           (stage_ctx[2]),
+      .decide_side_p2          (decide_side_in),
+      .decide_base_ctx_p2      (s1_decide_ctx),
+      .decide_base_side_p2     (s1_decide_side),
+      .decide_ctx_out_p2       (s2_decide_ctx),
+      .decide_side_out_p2      (s2_decide_side),
+      .pick_ctx_p3             (s1_climb_ctx),
+      .pick_side_p3            (side_q[3]),
+      .pick_ctx_out_p3         (s2_pick_ctx)
   );
 
   assign ring_d[3] = s2_decide_ctx;
   assign side_d[3] = s2_decide_side;
 
-  // Stage 3: axis terms of the entered level, next node
+  // Stage 3: frontier of the entered level, next node
   frontier_t enter_front;
   point_t enter_nearest;
+  logic [1:0][DIST_W-1:0] next_term;
+  logic [1:0][K_MAX-1:0][ORDER_ERR_W-1:0] order_error;
 
   dsd_node_entry u_entry (
-      .zigzag_centre_p2(side_q[2].entry_centre),
-      .zigzag_mod_p2   (stage_ctx[2].re.level_mod[side_q[2].entry_level]),
-      .zigzag_re_p2    (zigzag_re),
-      .zigzag_im_p2    (zigzag_im),
-      .term_re_p3      (side_q[3].zz_re),
-      .term_im_p3      (side_q[3].zz_im),
-      .front_p3        (enter_front),
-      .nearest_p3      (enter_nearest)
+      .zigzag_centre_p2  (side_q[2].entry_centre),
+      .zigzag_factor_p2  (side_q[2].entry_factor),
+      .zigzag_mod_p2     (side_q[2].entry_mod),
+      .zigzag_shift_p2   (zigzag_shift),
+      .zigzag_re_p2      (zigzag_re),
+      .zigzag_im_p2      (zigzag_im),
+      .term_centre_p3    (side_q[3].entry_centre),
+      .term_shift_p3     (side_q[3].entry_shift),
+      .term_re_p3        (side_q[3].zz_re),
+      .term_im_p3        (side_q[3].zz_im),
+      .term_mod_p3       (side_q[3].entry_mod),
+      .term_head_p3      (side_q[3].action == ACT_HEAD),
+      .term_head_error_p3(side_q[3].error),
+      .front_p3          (enter_front),
+      .nearest_p3        (enter_nearest),
+      .next_term_p3      (next_term),
+      .order_error_p3    (order_error),
+      .order_error_p0    (side_q[0].order_error),
+      .order_term_p0     (order_fill)
   );
 
   always_comb begin
@@ -316,9 +358,9 @@ module dsd_engine
         && (side_q[3].action == ACT_ENTER)) begin
       c.front[level] = enter_front;
       c.centre[level] = side_q[3].entry_centre;
+      c.shift[level] = side_q[3].entry_shift;
       c.next.level = level;
       c.next.x = enter_nearest;
-      c.next.distance = enter_front.head_dist;
       c.next.from_head = 1'b1;
       if (c.state == CTX_ENTRY) begin
         c.state = CTX_SEARCH;
@@ -334,8 +376,20 @@ module dsd_engine
     enter_ctx = c;
   end
 
-  assign ring_d[0] = s2_pick_ctx;
-  assign side_d[0] = side_q[3];
+  // The terms of an entered or climbed-to node join last, after the squares. Every new
+  // node takes its level's weight here, off the multiplier's input path.
+  always_comb begin
+    ring_d[0] = s2_pick_ctx;
+    ring_d[0].next.weight = stage_ctx[3].re.weight[side_q[3].action_level];
+    if ((side_q[3].action == ACT_ENTER) || (side_q[3].action == ACT_HEAD)) begin
+      ring_d[0].next.term = next_term;
+    end
+  end
+
+  always_comb begin
+    side_d[0] = side_q[3];
+    side_d[0].order_error = order_error;
+  end
 
   // Ring registers
   always_ff @(posedge clk or negedge rst_n) begin

@@ -8,19 +8,27 @@ package dsd_engine_pkg;
   localparam int VALUE_W = 5;
   localparam int DIST_W = 16;
   localparam int CENTRE_W = 16;
-  localparam int OFFSET_W = 11;
+  localparam int ERR_W = 17;
+  localparam int SHIFT_W = 20;
+  localparam int ORDER_ERR_W = 21;
+  localparam int ORDER_W = 22;
+  localparam int ORDER_DIST_W = 23;
+  localparam int ENERGY_SUM_W = ENERGY_W + 1;
+  localparam int TERM_SHIFT = 14;
+  localparam int ORDER_SHIFT = 16;
+  localparam int CENTRE_MARGIN = 8;
   localparam int INC_W = 25;
   localparam int ACC_W = 24;
   localparam int PROD_W = 21;
   localparam int PTR_W = 3;
   localparam int CAND_W = 2;
-  localparam int DELTA_STEP_W = 3;
   localparam int QIDX_W = 3;
   localparam int COUNT_W = 4;
   localparam int K_MAX = AXIS_CAND_MAX;
   localparam int Q_MAX = BITS_MAX;
   localparam int AXIS_BITS_MAX = BITS_MAX / 2;
   localparam logic [DIST_W-1:0] DIST_MAX = '1;
+  localparam logic [ORDER_W-1:0] ORDER_MAX = '1;
 
   typedef enum logic [2:0] {
     CTX_IDLE    = 3'd0,
@@ -53,27 +61,39 @@ package dsd_engine_pkg;
     logic signed [CENTRE_W-1:0] re;
   } centre_t;
 
-  // Bounded Schnorr-Euchner frontier of one level
+  // Shifted centre c', used for the child order only
+  typedef struct packed {
+    logic signed [SHIFT_W-1:0] im;
+    logic signed [SHIFT_W-1:0] re;
+  } shift_t;
+
+  // Offset of a point from the centre, both axes
+  typedef struct packed {
+    logic signed [ERR_W-1:0] im;
+    logic signed [ERR_W-1:0] re;
+  } error_t;
+
+  // Bounded Schnorr-Euchner frontier of one level, ordered by D'
   typedef struct packed {
     logic [K_MAX-1:0][VALUE_W-1:0] axis_re;
     logic [K_MAX-1:0][VALUE_W-1:0] axis_im;
-    logic [K_MAX-1:0][DIST_W-1:0]  term_re;
-    logic [K_MAX-1:0][DIST_W-1:0]  term_im;
+    logic [K_MAX-1:0][ORDER_W-1:0] order_re;
+    logic [K_MAX-1:0][ORDER_W-1:0] order_im;
     logic [K_MAX-1:0][PTR_W-1:0]   ptr;
     logic                          head_valid;
     logic [CAND_W-1:0]             head_row;
     logic [CAND_W-1:0]             head_col;
-    logic [DIST_W-1:0]             head_dist;
   } frontier_t;
 
   typedef struct packed {
-    logic [LEVEL_W-1:0]  level;
-    point_t              x;
-    logic [DIST_W-1:0]   distance;
-    logic [METRIC_W-1:0] parent;
-    logic [METRIC_W-1:0] diff;
-    logic                test;
-    logic                from_head;
+    logic [LEVEL_W-1:0]     level;
+    point_t                 x;
+    logic [WEIGHT_W-1:0]    weight;
+    logic [1:0][DIST_W-1:0] term;
+    logic [METRIC_W-1:0]    parent;
+    logic [METRIC_W-1:0]    diff;
+    logic                   test;
+    logic                   from_head;
   } node_t;
 
   // One context; the four of them circulate through the four stages
@@ -86,12 +106,14 @@ package dsd_engine_pkg;
     frontier_t [MAX_LAYERS-1:0]                       front;
     point_t [MAX_LAYERS-1:0]                          path;
     centre_t [MAX_LAYERS-1:0]                         centre;
+    shift_t [MAX_LAYERS-1:0]                          shift;
     logic [MAX_LAYERS-1:0][METRIC_W-1:0]              pm;
     logic [MAX_LAYERS-1:0][METRIC_W-1:0]              diff;
     logic                                             have_leaf;
     logic [METRIC_W-1:0]                              radius;
     point_t [MAX_LAYERS-1:0]                          best;
     centre_t [MAX_LAYERS-1:0]                         best_centre;
+    shift_t [MAX_LAYERS-1:0]                          best_shift;
     logic [MAX_LAYERS-1:0][METRIC_W-1:0]              best_pm;
     logic                                             s1_cap_hit;
     logic                                             s2_cap_hit;
@@ -99,24 +121,25 @@ package dsd_engine_pkg;
     logic [CAP_W-1:0]                                 prunes;
     logic [METRIC_W-1:0]                              thr;
     logic [LEVEL_W-1:0]                               s2_level;
-    logic [Q_MAX-1:0][DIST_W-1:0]                     rank_dist;
+    logic [Q_MAX-1:0][ORDER_DIST_W-1:0]               rank_dist;
+    logic [Q_MAX-1:0][DIST_W-1:0]                     rank_metric;
     logic [Q_MAX-1:0][VALUE_W-1:0]                    rank_value;
     logic [Q_MAX-1:0]                                 rank_used;
     logic [COUNT_W-1:0]                               started;
     logic [MAX_LAYERS-1:0][BITS_MAX-1:0][DELTA_W-1:0] delta;
   } ctx_t;
 
-  // Per-axis zigzag of a newly entered level
+  // Start of the per-axis zigzag of a newly entered level
   typedef struct packed {
-    logic [K_MAX-1:0][VALUE_W-1:0]      value;
-    logic [K_MAX-1:0][DELTA_STEP_W-1:0] step;
-    logic signed [OFFSET_W-1:0]         offset;
+    logic [3:0] index;
+    logic       up;
   } zigzag_t;
 
-  // Stage-2 ranking of one level
+  // Stage-2 ranking of one level: order score, metric distance and flipped value per bit
   typedef struct packed {
-    logic [Q_MAX-1:0][DIST_W-1:0]  distance;
-    logic [Q_MAX-1:0][VALUE_W-1:0] value;
+    logic [Q_MAX-1:0][ORDER_DIST_W-1:0] distance;
+    logic [Q_MAX-1:0][DIST_W-1:0]       metric;
+    logic [Q_MAX-1:0][VALUE_W-1:0]      value;
   } rank_t;
 
   // Side record that travels with a context through one pass
@@ -129,15 +152,24 @@ package dsd_engine_pkg;
     logic [METRIC_W-1:0]                    metric;
     logic                                   pass;
     logic [MAX_LAYERS-2:0][3:0][PROD_W-1:0] prod;
+    logic [FACTOR_W-1:0]                    entry_factor;
+    mod_e                                   entry_mod;
     centre_t                                entry_centre;
+    shift_t                                 entry_shift;
     zigzag_t                                zz_re;
     zigzag_t                                zz_im;
-    logic [K_MAX-1:0][DIST_W-1:0]           head_cand;
+    error_t                                 error;
+    logic [1:0][K_MAX-1:0][ORDER_ERR_W-1:0] order_error;
+    logic [K_MAX-1:0][ORDER_DIST_W-1:0]     head_cand;
     logic [K_MAX-1:0]                       head_elig;
-    logic [Q_MAX-1:0][CENTRE_W-1:0]         rank_err;
-    logic [1:0][CENTRE_W-1:0]               rank_err_hat;
+    logic [Q_MAX-1:0][ERR_W-1:0]            rank_err;
+    logic [1:0][ERR_W-1:0]                  rank_err_hat;
+    logic [Q_MAX-1:0][ORDER_ERR_W-1:0]      rank_order_err;
+    logic [1:0][ORDER_ERR_W-1:0]            rank_order_err_hat;
     logic [Q_MAX-1:0][DIST_W-1:0]           rank_term;
     logic [1:0][DIST_W-1:0]                 rank_term_hat;
+    logic [Q_MAX-1:0][ORDER_W-1:0]          rank_order_term;
+    logic [1:0][ORDER_W-1:0]                rank_order_term_hat;
     rank_t                                  rank;
     action_e                                action;
     logic [LEVEL_W-1:0]                     action_level;
@@ -145,7 +177,7 @@ package dsd_engine_pkg;
     logic [LEVEL_W-1:0]                     counter_level;
     logic [Q_MAX/2-1:0]                     pair_avail;
     logic [Q_MAX/2-1:0][QIDX_W-1:0]         pair_index;
-    logic [Q_MAX/2-1:0][DIST_W-1:0]         pair_dist;
+    logic [Q_MAX/2-1:0][ORDER_DIST_W-1:0]   pair_dist;
     logic [DELTA_W-1:0]                     gain;
   } side_t;
 
@@ -156,6 +188,101 @@ package dsd_engine_pkg;
 
   function automatic logic [2:0] cand_count(input mod_e mod);
     return (mod == MOD_QPSK) ? 3'd2 : 3'd4;
+  endfunction
+
+  // Centre clamp at (L+8)·2^10, nine units beyond the edge points
+  function automatic logic signed [CENTRE_W-1:0] centre_limit(input mod_e mod);
+    return CENTRE_W'((axis_side(mod) + CENTRE_MARGIN) << COORD_FRAC);
+  endfunction
+
+  // Energy term of one axis, round(2^6·α²·((L-1)² - v²))
+  function automatic logic [ENERGY_W-1:0] axis_energy(input logic signed [VALUE_W-1:0] value,
+                                                      input mod_e mod);
+    logic [ VALUE_W-1:0] mag;
+    logic [ENERGY_W-1:0] energy;
+    mag = $unsigned(value[VALUE_W-1] ? -value : value);
+    energy = '0;
+    case (mod)
+      MOD_16QAM: energy = (mag == 5'd1) ? 7'd51 : 7'd0;
+      MOD_64QAM: begin
+        case (mag)
+          5'd1: energy = 7'd73;
+          5'd3: energy = 7'd61;
+          5'd5: energy = 7'd37;
+          default: energy = 7'd0;
+        endcase
+      end
+      MOD_256QAM: begin
+        case (mag)
+          5'd1: energy = 7'd84;
+          5'd3: energy = 7'd81;
+          5'd5: energy = 7'd75;
+          5'd7: energy = 7'd66;
+          5'd9: energy = 7'd54;
+          5'd11: energy = 7'd39;
+          5'd13: energy = 7'd21;
+          default: energy = 7'd0;
+        endcase
+      end
+      default:   energy = '0;
+    endcase
+    return energy;
+  endfunction
+
+  function automatic logic [ENERGY_SUM_W-1:0] point_energy(input point_t x, input mod_e mod);
+    return ENERGY_SUM_W'(axis_energy(x.re, mod)) + ENERGY_SUM_W'(axis_energy(x.im, mod));
+  endfunction
+
+  // Axis term of the metric, min(floor(e²/2^14), 2^16-1). The square is taken of the
+  // one's complement m of a negative e, with |e|² = m² + 2m + 1 folded into the same
+  // product sum, so that no increment sits in front of the multiply.
+  function automatic logic [DIST_W-1:0] metric_term(input logic signed [ERR_W-1:0] err);
+    logic sign;
+    logic [ERR_W-2:0] ones;
+    logic [ERR_W-3:0] low;
+    logic [2*(ERR_W-2)-1:0] square;
+    sign = err[ERR_W-1];
+    ones = err[ERR_W-2:0] ^ {(ERR_W - 1) {sign}};
+    low = ones[ERR_W-3:0];
+    square = (2 * (ERR_W - 2))'(low) * (2 * (ERR_W - 2))'(low)
+        + (sign ? (2 * (ERR_W - 2))'({low, 1'b1}) : '0);
+    if (ones[ERR_W-2] || (sign && (&low))) begin
+      return DIST_MAX;
+    end
+    return DIST_W'(square >> TERM_SHIFT);
+  endfunction
+
+  // Order term, min(floor(e'²/2^16), 2^22-1), squared in the same way
+  function automatic logic [ORDER_W-1:0] order_term(input logic signed [ORDER_ERR_W-1:0] err);
+    logic sign;
+    logic [ORDER_ERR_W-2:0] ones;
+    logic [ORDER_ERR_W-3:0] low;
+    logic [2*(ORDER_ERR_W-2)-1:0] square;
+    sign = err[ORDER_ERR_W-1];
+    ones = err[ORDER_ERR_W-2:0] ^ {(ORDER_ERR_W - 1) {sign}};
+    low = ones[ORDER_ERR_W-3:0];
+    square = (2 * (ORDER_ERR_W - 2))'(low) * (2 * (ORDER_ERR_W - 2))'(low)
+        + (sign ? (2 * (ORDER_ERR_W - 2))'({low, 1'b1}) : '0);
+    if (ones[ORDER_ERR_W-2] || (sign && (&low))) begin
+      return ORDER_MAX;
+    end
+    return ORDER_W'(square >> ORDER_SHIFT);
+  endfunction
+
+  function automatic logic [ORDER_DIST_W-1:0] order_sum(input logic [ORDER_W-1:0] a,
+                                                        input logic [ORDER_W-1:0] b);
+    return {1'b0, a} + {1'b0, b};
+  endfunction
+
+  // Offsets of the grid value v from a centre, c - v·2^10
+  function automatic logic signed [ERR_W-1:0] centre_error(input logic signed [CENTRE_W-1:0] centre,
+                                                           input logic signed [VALUE_W-1:0] value);
+    return ERR_W'(centre) - (ERR_W'(value) <<< COORD_FRAC);
+  endfunction
+
+  function automatic logic signed [ORDER_ERR_W-1:0] shift_error(
+      input logic signed [SHIFT_W-1:0] shift, input logic signed [VALUE_W-1:0] value);
+    return ORDER_ERR_W'(shift) - (ORDER_ERR_W'(value) <<< COORD_FRAC);
   endfunction
 
   // TS 38.211 axis value from its bits, g0 (sign) at bit 0

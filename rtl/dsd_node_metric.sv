@@ -1,7 +1,9 @@
-// Node metric: weighted distance of the issued node and the centre of the level below.
-// The first stage forms the D·w product and the R·x partial products of the entry
-// level, the second adds them up. The partial products stay apart until the second
-// stage so that it holds a single carry-save sum and one carry-propagate add.
+// Node metric: increment of the issued node and the centre of the level below.
+// The first stage forms D·w with the energy term folded into the same product sum, and
+// the R·x partial products of the entry level; the second adds them up. The partial
+// products stay apart until the second stage so that it holds a single carry-save sum
+// and one carry-propagate add. The node brings D as its two axis terms, which enter the
+// product as two rows each, so no add sits in front of the multiply.
 module dsd_node_metric
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
@@ -26,13 +28,29 @@ module dsd_node_metric
     output centre_t                centre_p1
 );
 
-  // Weighted distance
+  // Weighted distance plus energy, ((D·w) >> 7) + E as one product sum. D saturates
+  // where the two terms carry out, and then the product takes D = 2^16 - 1.
   logic [WEIGHT_W-1:0] weight_p0;
+  logic [ENERGY_SUM_W-1:0] energy_p0;
+  logic [DIST_W:0] distance_p0;
+  logic [DIST_W+WEIGHT_W-1:0] energy_row_p0;
   logic [DIST_W+WEIGHT_W-1:0] weighted_p0;
 
-  assign weight_p0   = issue_ctx_p0.re.weight[issue_node_p0.level];
-  assign weighted_p0 = issue_node_p0.distance * weight_p0;
-  assign inc_p0      = INC_W'(weighted_p0 >> 7);
+  assign weight_p0 = issue_node_p0.weight;
+  assign energy_p0 = point_energy(issue_node_p0.x, issue_ctx_p0.re.level_mod[issue_node_p0.level]);
+  assign energy_row_p0 = (DIST_W + WEIGHT_W)'(energy_p0) << WEIGHT_FRAC;
+  assign distance_p0 = {1'b0, issue_node_p0.term[0]} + {1'b0, issue_node_p0.term[1]};
+
+  always_comb begin
+    if (distance_p0[DIST_W]) begin
+      weighted_p0 = DIST_MAX * weight_p0 + energy_row_p0;
+    end else begin
+      weighted_p0 = issue_node_p0.term[0] * weight_p0 + issue_node_p0.term[1] * weight_p0
+          + energy_row_p0;
+    end
+  end
+
+  assign inc_p0 = INC_W'(weighted_p0 >> WEIGHT_FRAC);
 
   // Partial products of the entry level, one lane per level above it
   always_comb begin
@@ -74,7 +92,7 @@ module dsd_node_metric
   assign diff_wide_p1 = {1'b0, sum_side_p1.node.diff};
   assign pass_p1 = !sum_side_p1.node.test || (sum_side_p1.inc < diff_wide_p1);
 
-  // Centre of the entry level, clamped to the grid
+  // Centre of the entry level, clamped well beyond the grid
   logic signed [ACC_W-1:0] acc_re_p1;
   logic signed [ACC_W-1:0] acc_im_p1;
   logic signed [ACC_W-1:0] limit_p1;
@@ -83,7 +101,7 @@ module dsd_node_metric
 
   assign ybar_p1 = sum_ctx_p1.re.ybar[sum_side_p1.entry_level];
   assign entry_mod_p1 = sum_ctx_p1.re.level_mod[sum_side_p1.entry_level];
-  assign limit_p1 = ACC_W'(axis_side(entry_mod_p1)) <<< COORD_FRAC;
+  assign limit_p1 = ACC_W'(centre_limit(entry_mod_p1));
 
   always_comb begin
     acc_re_p1 = ACC_W'(ybar_p1.re);

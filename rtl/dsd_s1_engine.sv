@@ -1,8 +1,9 @@
 // Stage 1: depth-first Schnorr-Euchner search with radius reduction and a visit cap.
 // After a head is issued its level moves the row pointer on, and the next head is the
-// eligible row with the smallest distance (the K×K staircase). The third stage decides
-// between a descent, a climb to the lowest ancestor with a head left, and the end of the
-// stage, and records the best leaf. The fourth stage turns a climb into the next node.
+// eligible row with the smallest order distance D' (the K×K staircase). The third stage
+// decides between a descent, a climb to the lowest ancestor with a head left, and the end
+// of the stage, records the best leaf, and forms the next head's offset from its centre.
+// The fourth stage turns a climb into the next node.
 module dsd_s1_engine
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
@@ -39,19 +40,19 @@ module dsd_s1_engine
     for (int i = 0; i < K_MAX; i++) begin
       logic [PTR_W-1:0] col;
       col = front.ptr[i];
-      head_side_out_p1.head_cand[i] = dist_sum(front.term_re[i], front.term_im[col[CAND_W-1:0]]);
+      head_side_out_p1.head_cand[i] = order_sum(front.order_re[i], front.order_im[col[CAND_W-1:0]]);
       head_side_out_p1.head_elig[i] = (3'(unsigned'(i)) < k_count) && ({1'b0, col} < {1'b0, k_count})
           && ((i == 0) || (front.ptr[(i+K_MAX-1)%K_MAX] > col));
     end
   end
 
   // Smallest eligible head, the lower row on a tie
-  function automatic logic [CAND_W:0] pick_row(input logic [K_MAX-1:0][DIST_W-1:0] cand,
+  function automatic logic [CAND_W:0] pick_row(input logic [K_MAX-1:0][ORDER_DIST_W-1:0] cand,
                                                input logic [K_MAX-1:0] elig);
     logic a_low;
     logic a_high;
-    logic [DIST_W-1:0] d_low;
-    logic [DIST_W-1:0] d_high;
+    logic [ORDER_DIST_W-1:0] d_low;
+    logic [ORDER_DIST_W-1:0] d_high;
     logic [CAND_W-1:0] r_low;
     logic [CAND_W-1:0] r_high;
     a_low  = elig[0] || elig[1];
@@ -64,6 +65,18 @@ module dsd_s1_engine
       return {1'b1, r_low};
     end
     return {a_high, r_high};
+  endfunction
+
+  // Offset of a level's head from the level's centre
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic error_t head_error(input ctx_t c, input logic [LEVEL_W-1:0] level);
+    frontier_t front;
+    // verilator lint_on UNUSEDSIGNAL
+    error_t error;
+    front = c.front[level];
+    error.re = centre_error(c.centre[level].re, $signed(front.axis_re[front.head_row]));
+    error.im = centre_error(c.centre[level].im, $signed(front.axis_im[front.head_col]));
+    return error;
   endfunction
 
   // Decision after the radius test
@@ -97,7 +110,6 @@ module dsd_s1_engine
         c.front[k].head_valid = row[CAND_W];
         c.front[k].head_row   = row[CAND_W-1:0];
         c.front[k].head_col   = c.front[k].ptr[row[CAND_W-1:0]][CAND_W-1:0];
-        c.front[k].head_dist  = s.head_cand[row[CAND_W-1:0]];
       end
 
       if (!s.pass) begin
@@ -113,6 +125,7 @@ module dsd_s1_engine
         for (int l = 0; l < MAX_LAYERS; l++) begin
           c.best[l]        = (l == 0) ? s.node.x : c.path[l];
           c.best_centre[l] = c.centre[l];
+          c.best_shift[l]  = c.shift[l];
           c.best_pm[l]     = (l == 0) ? s.metric : c.pm[l];
           c.diff[l]        = s.metric - parent_of(c.pm, LEVEL_W'(unsigned'(l)), nt);
         end
@@ -135,13 +148,16 @@ module dsd_s1_engine
         end
       end
 
+      // The climb target lies above k, so the heads read here are those of the record as
+      // it arrived, which keeps this stage's new head of level k off the path.
       if (climb) begin
         if (capped) begin
           stop = 1'b1;
           c.s1_cap_hit = 1'b1;
         end else begin
           for (int l = MAX_LAYERS - 1; l >= 1; l--) begin
-            if ((3'(unsigned'(l)) < nt) && (3'(unsigned'(l)) >= target) && c.front[l].head_valid) begin
+            if ((3'(unsigned'(l)) < nt) && (3'(unsigned'(l)) >= target)
+                && decide_ctx_p2.front[l].head_valid) begin
               found = 1'b1;
               head_level = LEVEL_W'(unsigned'(l));
             end
@@ -149,6 +165,7 @@ module dsd_s1_engine
           if (found) begin
             s.action = ACT_HEAD;
             s.action_level = head_level;
+            s.error = head_error(decide_ctx_p2, head_level);
           end else begin
             stop = 1'b1;
           end
@@ -157,14 +174,14 @@ module dsd_s1_engine
 
       if (stop) begin
         s.action = ACT_S1_END;
-        c.thr = sat_add(c.radius, INC_W'(c.re.lmax));
       end
     end
     decide_ctx_out_p2  = c;
     decide_side_out_p2 = s;
   end
 
-  // Next node of a climb, and the hand-over to stage 2
+  // Next node of a climb (its distance comes from the entry unit), and the hand-over to
+  // stage 2 with the pruning threshold
   always_comb begin
     ctx_t c;
     // verilator lint_off UNUSEDSIGNAL
@@ -177,13 +194,13 @@ module dsd_s1_engine
         c.next.level     = climb_side_p3.action_level;
         c.next.x.re      = $signed(front.axis_re[front.head_row]);
         c.next.x.im      = $signed(front.axis_im[front.head_col]);
-        c.next.distance  = front.head_dist;
         c.next.parent    = parent_of(c.pm, climb_side_p3.action_level, c.re.nt);
         c.next.diff      = c.diff[climb_side_p3.action_level];
         c.next.test      = c.have_leaf;
         c.next.from_head = 1'b1;
       end else if (climb_side_p3.action == ACT_S1_END) begin
         c.state     = CTX_RANK;
+        c.thr       = sat_add(c.radius, INC_W'(c.re.lmax));
         c.s2_level  = LEVEL_W'(c.re.nt - 3'd1);
         c.started   = '0;
         c.rank_used = '0;

@@ -1,28 +1,38 @@
 // Stage 2: counter hypotheses around the stage-1 path, from the root down.
 // A ranker beside the node pipeline scores the Gray bit flips of one level per pass
-// (the level below the current counter level, or the current one in a ranking pass).
-// Kept candidates are picked in (score, bit) order and extended greedily through the
-// shared pipeline. A path is dropped once its metric reaches d_ML + Lmax, and a
-// finished path lowers the per-bit minima, which are held as clipped LLR magnitudes.
+// (the level below the current counter level, or the current one in a ranking pass) by
+// their order distance from the shifted centre, and keeps each flip's metric distance
+// from the unshifted one. Kept candidates are picked in (score, bit) order and extended
+// greedily through the shared pipeline. A path is dropped once its metric reaches
+// d_ML + Lmax, and a finished path lowers the per-bit minima, held as clipped magnitudes.
 module dsd_s2_engine
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
 (
     // verilator lint_off UNUSEDSIGNAL
-    input  ctx_t                           flip_ctx_p0,
+    input  ctx_t                              flip_ctx_p0,
     // verilator lint_on UNUSEDSIGNAL
-    output logic [Q_MAX-1:0][CENTRE_W-1:0] flip_err_p0,
-    output logic [      1:0][CENTRE_W-1:0] flip_err_hat_p0,
-    output logic [Q_MAX-1:0][ VALUE_W-1:0] flip_value_p0,
+    output logic [Q_MAX-1:0][      ERR_W-1:0] flip_err_p0,
+    output logic [      1:0][      ERR_W-1:0] flip_err_hat_p0,
+    output logic [Q_MAX-1:0][ORDER_ERR_W-1:0] flip_order_err_p0,
+    output logic [      1:0][ORDER_ERR_W-1:0] flip_order_err_hat_p0,
+    output logic [Q_MAX-1:0][    VALUE_W-1:0] flip_value_p0,
 
     // verilator lint_off UNUSEDSIGNAL
-    input  side_t                         square_side_p1,
+    input  side_t                          square_side_p1,
     // verilator lint_on UNUSEDSIGNAL
-    output logic  [Q_MAX-1:0][DIST_W-1:0] square_term_p1,
-    output logic  [      1:0][DIST_W-1:0] square_term_hat_p1,
+    output logic  [Q_MAX-1:0][ DIST_W-1:0] square_term_p1,
+    output logic  [      1:0][ DIST_W-1:0] square_term_hat_p1,
+    output logic  [Q_MAX-1:0][ORDER_W-1:0] square_order_term_p1,
+    output logic  [      1:0][ORDER_W-1:0] square_order_term_hat_p1,
 
+    // The decision reads the record as it arrived and writes into stage 1's output
+    // verilator lint_off UNUSEDSIGNAL
     input  ctx_t  decide_ctx_p2,
     input  side_t decide_side_p2,
+    // verilator lint_on UNUSEDSIGNAL
+    input  ctx_t  decide_base_ctx_p2,
+    input  side_t decide_base_side_p2,
     output ctx_t  decide_ctx_out_p2,
     output side_t decide_side_out_p2,
 
@@ -43,24 +53,18 @@ module dsd_s2_engine
     return (b < q) ? b : q;
   endfunction
 
-  function automatic logic [DIST_W-1:0] error_square(input logic [CENTRE_W-1:0] err);
-    logic signed [2*CENTRE_W-1:0] e;
-    logic signed [2*CENTRE_W-1:0] square;
-    e = $signed({{CENTRE_W{err[CENTRE_W-1]}}, err});
-    square = e * e;
-    return DIST_W'(unsigned'(square >>> 14));
-  endfunction
-
   // Ranked level and its flipped axis values
   logic [LEVEL_W-1:0] rank_level_p0;
   point_t rank_point_p0;
   centre_t rank_centre_p0;
+  shift_t rank_shift_p0;
   mod_e rank_mod_p0;
 
   assign rank_level_p0 = (flip_ctx_p0.state == CTX_RANK) ? flip_ctx_p0.s2_level
                                                           : flip_ctx_p0.s2_level - 1'b1;
   assign rank_point_p0 = flip_ctx_p0.best[rank_level_p0];
   assign rank_centre_p0 = flip_ctx_p0.best_centre[rank_level_p0];
+  assign rank_shift_p0 = flip_ctx_p0.best_shift[rank_level_p0];
   assign rank_mod_p0 = flip_ctx_p0.re.level_mod[rank_level_p0];
 
   always_comb begin
@@ -72,26 +76,31 @@ module dsd_s2_engine
       logic [AXIS_BITS_MAX-1:0] g;
       logic signed [VALUE_W-1:0] value;
       logic signed [CENTRE_W-1:0] centre;
+      logic signed [SHIFT_W-1:0] shift;
       g = (q % 2 == 0) ? g_re : g_im;
       g[q/2] = ~g[q/2];
       value = axis_value(g, rank_mod_p0);
       centre = (q % 2 == 0) ? rank_centre_p0.re : rank_centre_p0.im;
+      shift = (q % 2 == 0) ? rank_shift_p0.re : rank_shift_p0.im;
       flip_value_p0[q] = $unsigned(value);
-      flip_err_p0[q] = $unsigned(centre - (CENTRE_W'(value) <<< COORD_FRAC));
+      flip_err_p0[q] = $unsigned(centre_error(centre, value));
+      flip_order_err_p0[q] = $unsigned(shift_error(shift, value));
     end
-    flip_err_hat_p0[0] =
-        $unsigned(rank_centre_p0.re - (CENTRE_W'(rank_point_p0.re) <<< COORD_FRAC));
-    flip_err_hat_p0[1] =
-        $unsigned(rank_centre_p0.im - (CENTRE_W'(rank_point_p0.im) <<< COORD_FRAC));
+    flip_err_hat_p0[0] = $unsigned(centre_error(rank_centre_p0.re, rank_point_p0.re));
+    flip_err_hat_p0[1] = $unsigned(centre_error(rank_centre_p0.im, rank_point_p0.im));
+    flip_order_err_hat_p0[0] = $unsigned(shift_error(rank_shift_p0.re, rank_point_p0.re));
+    flip_order_err_hat_p0[1] = $unsigned(shift_error(rank_shift_p0.im, rank_point_p0.im));
   end
 
   // Axis terms of the flips
   always_comb begin
     for (int q = 0; q < Q_MAX; q++) begin
-      square_term_p1[q] = error_square(square_side_p1.rank_err[q]);
+      square_term_p1[q] = metric_term($signed(square_side_p1.rank_err[q]));
+      square_order_term_p1[q] = order_term($signed(square_side_p1.rank_order_err[q]));
     end
     for (int a = 0; a < 2; a++) begin
-      square_term_hat_p1[a] = error_square(square_side_p1.rank_err_hat[a]);
+      square_term_hat_p1[a] = metric_term($signed(square_side_p1.rank_err_hat[a]));
+      square_order_term_hat_p1[a] = order_term($signed(square_side_p1.rank_order_err_hat[a]));
     end
   end
 
@@ -100,76 +109,88 @@ module dsd_s2_engine
     ctx_t c;
     side_t s;
     logic [LEVEL_W-1:0] k;
+    logic counter;
+    logic ranking;
     logic next_path;
     logic [METRIC_W:0] gain;
     logic [3:0] q_count;
-    c = decide_ctx_p2;
-    s = decide_side_p2;
-    k = c.s2_level;
+    action_e action;
+    logic [LEVEL_W-1:0] action_level;
+    c = decide_base_ctx_p2;
+    s = decide_base_side_p2;
+    k = decide_ctx_p2.s2_level;
+    counter = decide_ctx_p2.state == CTX_COUNTER;
+    ranking = decide_ctx_p2.state == CTX_RANK;
+    action = decide_side_p2.action;
+    action_level = decide_side_p2.action_level;
     next_path = 1'b0;
-    gain = {1'b0, s.metric} - {1'b0, c.radius};
+    gain = {1'b0, decide_side_p2.metric} - {1'b0, decide_ctx_p2.radius};
     for (int q = 0; q < Q_MAX; q++) begin
-      s.rank.distance[q] = dist_sum(s.rank_term[q], s.rank_term_hat[(q%2==0)?1 : 0]);
+      s.rank.distance[q] = order_sum(decide_side_p2.rank_order_term[q],
+                                     decide_side_p2.rank_order_term_hat[(q%2==0)?1 : 0]);
+      s.rank.metric[q] =
+          dist_sum(decide_side_p2.rank_term[q], decide_side_p2.rank_term_hat[(q%2==0)?1 : 0]);
     end
 
-    if ((c.state == CTX_COUNTER) && s.issue) begin
-      if (!s.pass) begin
-        c.prunes  = c.prunes + 1'b1;
+    if (counter && decide_side_p2.issue) begin
+      if (!decide_side_p2.pass) begin
+        c.prunes  = decide_ctx_p2.prunes + 1'b1;
         next_path = 1'b1;
-      end else if (s.node.level != '0) begin
-        c.pm[s.node.level]        = s.metric;
-        c.path[s.node.level]      = s.node.x;
-        c.diff[s.node.level-1'b1] = c.thr - s.metric;
-        s.action                  = ACT_ENTER;
-        s.action_level            = s.node.level - 1'b1;
+      end else if (decide_side_p2.node.level != '0) begin
+        c.pm[decide_side_p2.node.level] = decide_side_p2.metric;
+        c.path[decide_side_p2.node.level] = decide_side_p2.node.x;
+        c.diff[decide_side_p2.node.level-1'b1] = decide_ctx_p2.thr - decide_side_p2.metric;
+        action = ACT_ENTER;
+        action_level = decide_side_p2.node.level - 1'b1;
       end else begin
         s.finished = 1'b1;
-        if (s.metric < c.radius) begin
+        if (decide_side_p2.metric < decide_ctx_p2.radius) begin
           c.counter_beat_ml = 1'b1;
         end
         next_path = 1'b1;
       end
       if (next_path) begin
-        if (c.started < kept_count(c, k)) begin
-          s.action = ACT_PICK;
-          s.action_level = k;
+        if (decide_ctx_p2.started < kept_count(decide_ctx_p2, k)) begin
+          action = ACT_PICK;
+          action_level = k;
         end else if (k == '0) begin
-          s.action = ACT_DONE;
+          action = ACT_DONE;
         end else begin
           c.s2_level = k - 1'b1;
-          s.action_level = k - 1'b1;
-          s.action = (kept_count(c, k - 1'b1) != '0) ? ACT_FRESH : ACT_RANK;
+          action_level = k - 1'b1;
+          action = (kept_count(decide_ctx_p2, k - 1'b1) != '0) ? ACT_FRESH : ACT_RANK;
         end
       end
-    end else if (c.state == CTX_RANK) begin
-      if (kept_count(c, k) != '0) begin
-        s.action = ACT_FRESH;
-        s.action_level = k;
+    end else if (ranking) begin
+      if (kept_count(decide_ctx_p2, k) != '0) begin
+        action = ACT_FRESH;
+        action_level = k;
       end else if (k == '0) begin
-        s.action = ACT_DONE;
+        action = ACT_DONE;
       end else begin
         c.s2_level = k - 1'b1;
-        s.action   = ACT_RANK;
+        action = ACT_RANK;
       end
     end
 
     // A new counter level takes the scores just ranked
-    if (s.action == ACT_FRESH) begin
-      c.rank_dist  = s.rank.distance;
-      c.rank_value = s.rank.value;
-      c.rank_used  = '0;
-      c.started    = '0;
+    if (action == ACT_FRESH) begin
+      c.rank_dist   = s.rank.distance;
+      c.rank_metric = s.rank.metric;
+      c.rank_value  = decide_side_p2.rank.value;
+      c.rank_used   = '0;
+      c.started     = '0;
     end
 
     // First round of the candidate pick, the rest follows in the next stage
-    q_count = mod_bits(c.re.level_mod[s.action_level]);
+    q_count = mod_bits(decide_ctx_p2.re.level_mod[action_level]);
     for (int i = 0; i < Q_MAX / 2; i++) begin
       logic low_on;
       logic high_on;
       logic low_first;
       low_on  = (4'(unsigned'(2 * i)) < q_count) && !c.rank_used[2*i];
       high_on = (4'(unsigned'(2 * i + 1)) < q_count) && !c.rank_used[2*i+1];
-      if (s.action == ACT_FRESH) begin
+      if (action == ACT_FRESH) begin
         low_first = s.rank.distance[2*i] <= s.rank.distance[2*i+1];
       end else begin
         low_first = decide_ctx_p2.rank_dist[2*i] <= decide_ctx_p2.rank_dist[2*i+1];
@@ -185,11 +206,17 @@ module dsd_s2_engine
     end
 
     // Budget check before every visit
-    if (((c.state == CTX_COUNTER) || (c.state == CTX_RANK))
-        && ((s.action == ACT_ENTER) || (s.action == ACT_PICK) || (s.action == ACT_FRESH))
-        && (c.visits >= c.re.cap)) begin
-      s.action = ACT_DONE;
+    if ((counter || ranking)
+        && ((action == ACT_ENTER) || (action == ACT_PICK) || (action == ACT_FRESH))
+        && (decide_ctx_p2.visits >= decide_ctx_p2.re.cap)) begin
+      action = ACT_DONE;
       c.s2_cap_hit = 1'b1;
+    end
+
+    // Stage 1 owns the action of its own states
+    if (counter || ranking) begin
+      s.action = action;
+      s.action_level = action_level;
     end
 
     // Clipped magnitude of a finished path
@@ -200,12 +227,12 @@ module dsd_s2_engine
   end
 
   // Last two rounds of the pick, the lower bit on a tie
-  function automatic logic [QIDX_W-1:0] pick_flip(input logic [Q_MAX/2-1:0] avail,
-                                                  input logic [Q_MAX/2-1:0][QIDX_W-1:0] index,
-                                                  input logic [Q_MAX/2-1:0][DIST_W-1:0] distance);
+  function automatic logic [QIDX_W-1:0] pick_flip(
+      input logic [Q_MAX/2-1:0] avail, input logic [Q_MAX/2-1:0][QIDX_W-1:0] index,
+      input logic [Q_MAX/2-1:0][ORDER_DIST_W-1:0] distance);
     logic [1:0] a2;
     logic [1:0][QIDX_W-1:0] q2;
-    logic [1:0][DIST_W-1:0] d2;
+    logic [1:0][ORDER_DIST_W-1:0] d2;
     for (int i = 0; i < 2; i++) begin
       a2[i] = avail[2*i] || avail[2*i+1];
       if (avail[2*i] && (!avail[2*i+1] || (distance[2*i] <= distance[2*i+1]))) begin
@@ -225,7 +252,7 @@ module dsd_s2_engine
   // Candidate pick and per-bit minima
   always_comb begin
     ctx_t c;
-    logic [Q_MAX-1:0][DIST_W-1:0] distance;
+    logic [Q_MAX-1:0][DIST_W-1:0] metric;
     logic [Q_MAX-1:0][VALUE_W-1:0] value;
     logic [QIDX_W-1:0] pick;
     logic [LEVEL_W-1:0] k;
@@ -237,7 +264,7 @@ module dsd_s2_engine
     label = '0;
     label_hat = '0;
     k = pick_side_p3.action_level;
-    distance = c.rank_dist;
+    metric = c.rank_metric;
     value = c.rank_value;
     pick = pick_flip(pick_side_p3.pair_avail, pick_side_p3.pair_index, pick_side_p3.pair_dist);
 
@@ -253,7 +280,8 @@ module dsd_s2_engine
         end else begin
           c.next.x.re = $signed(value[pick]);
         end
-        c.next.distance = distance[pick];
+        c.next.term[0] = metric[pick];
+        c.next.term[1] = '0;
         c.next.parent = parent_of(c.best_pm, k, c.re.nt);
         c.next.diff = c.thr - parent_of(c.best_pm, k, c.re.nt);
         c.next.test = 1'b1;

@@ -3,20 +3,25 @@ module dsd_engine_checker
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          jp_flush,
-    input logic          disp_eng_valid,
-    input logic          eng_disp_ready,
-    input task_t         disp_eng_task,
-    input logic          eng_llr_valid,
-    input logic          llr_eng_ready,
-    input result_t       eng_llr_result,
-    input logic          eng_idle,
-    input logic    [1:0] id_q          [STAGES],
-    input side_t         issue_side,
-    input logic          slot_take,
-    input task_t         slot_task_q
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   jp_flush,
+    input logic                   disp_eng_valid,
+    input logic                   eng_disp_ready,
+    input task_t                  disp_eng_task,
+    input logic                   eng_llr_valid,
+    input logic                   llr_eng_ready,
+    input result_t                eng_llr_result,
+    input logic                   eng_idle,
+    input logic    [         1:0] id_q          [STAGES],
+    input side_t                  issue_side,
+    input logic                   slot_take,
+    input task_t                  slot_task_q,
+    // verilator lint_off UNUSEDSIGNAL
+    input side_t                  side_q        [STAGES],
+    input ctx_t                   stage_ctx     [STAGES],
+    // verilator lint_on UNUSEDSIGNAL
+    input logic    [METRIC_W-1:0] sum_metric
 );
 
   localparam int TAGS = 1 << $bits(tag_t);
@@ -110,6 +115,50 @@ module dsd_engine_checker
   assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
       issue_side.issue |-> context_visits[id_q[0]] < {1'b0, context_cap[id_q[0]]})
   else $error("dsd_engine: context %0d visits beyond its cap", id_q[0]);
+
+  // The record's own count stays within the cap of the task it holds
+  logic ring_busy;
+
+  assign ring_busy = (stage_ctx[1].state != CTX_IDLE) && (stage_ctx[1].state != CTX_ENTRY);
+
+  assert_ring_visits_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      ring_busy |-> stage_ctx[1].visits <= stage_ctx[1].re.cap)
+  else
+    $error(
+        "dsd_engine: context %0d holds %0d visits over its cap %0d",
+        stage_ctx[1].id,
+        stage_ctx[1].visits,
+        stage_ctx[1].re.cap
+    );
+
+  // No negative increment: a child's metric never drops below its parent's, and in
+  // stage 1 that parent is the metric of the path above the node
+  logic [METRIC_W-1:0] path_parent;
+  logic [LEVEL_W:0] parent_level;
+
+  assign parent_level = {1'b0, side_q[1].node.level} + 1'b1;
+  assign path_parent = ({1'b0, parent_level} >= {1'b0, stage_ctx[1].re.nt}) ? '0
+      : stage_ctx[1].pm[parent_level[LEVEL_W-1:0]];
+
+  assert_metric_not_below_parent :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      side_q[1].issue |-> sum_metric >= side_q[1].node.parent)
+  else
+    $error(
+        "dsd_engine: child metric %0d below its parent's %0d", sum_metric, side_q[1].node.parent
+    );
+
+  assert_parent_is_path_metric :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      side_q[1].issue && (stage_ctx[1].state == CTX_SEARCH) |-> side_q[1].node.parent == path_parent)
+  else
+    $error(
+        "dsd_engine: stage-1 node at level %0d has parent metric %0d, path metric %0d",
+        side_q[1].node.level,
+        side_q[1].node.parent,
+        path_parent
+    );
 
   // One result per accepted task, within the task's cap
   logic             outstanding       [TAGS];

@@ -19,6 +19,14 @@ module tb_engine;
     MIX_ZERO_B
   } mix_e;
 
+  // Directed level shapes of the ML metric, one modulation at a time
+  typedef enum int {
+    SHAPE_INNER_OUTER,
+    SHAPE_OUTSIDE,
+    SHAPE_ILL,
+    SHAPE_EXHAUST
+  } shape_e;
+
   logic clk;
   logic rst_n;
   logic jp_flush;
@@ -47,6 +55,8 @@ module tb_engine;
   logic [7:0] next_tag;
   logic accepted;
   int hits[string];
+  shape_e shape_of[TAGS];
+  logic shaped[TAGS];
 
   dsd_engine u_dut (
       .clk           (clk),
@@ -80,6 +90,33 @@ module tb_engine;
 
   function automatic logic [15:0] draw_signed(input int magnitude);
     return 16'(draw(-magnitude, magnitude));
+  endfunction
+
+  // Level factor, mostly r²/(r² - σ²α²) of a healthy level, sometimes anything
+  function automatic logic [FACTOR_W-1:0] draw_factor();
+    case ($urandom % 20)
+      0, 1, 2: return FACTOR_W'(draw(4096, 34816));
+      3: return FACTOR_W'(draw(0, 65535));
+      4: return FACTOR_MAX;
+      default: return FACTOR_W'(draw(2048, 4096));
+    endcase
+  endfunction
+
+  // Weight and factor of a level with w = r²/σ², so that f = w / (w - α²)
+  function automatic void level_factor(input real w, input mod_e mod,
+                                       output logic [WEIGHT_W-1:0] weight,
+                                       output logic [FACTOR_W-1:0] factor);
+    real alpha2;
+    real f;
+    case (mod)
+      MOD_QPSK:  alpha2 = 1.0 / 2.0;
+      MOD_16QAM: alpha2 = 1.0 / 10.0;
+      MOD_64QAM: alpha2 = 1.0 / 42.0;
+      default:   alpha2 = 1.0 / 170.0;
+    endcase
+    weight = WEIGHT_W'(int'(w * 128.0));
+    f = real'(weight) / 128.0 / (real'(weight) / 128.0 - alpha2);
+    factor = (f * 2048.0 >= 65535.0) ? FACTOR_MAX : FACTOR_W'(int'(f * 2048.0));
   endfunction
 
   function automatic int stage2_budget(input task_t t);
@@ -116,6 +153,7 @@ module tb_engine;
       t.ybar[l].re = draw_signed(spread);
       t.ybar[l].im = draw_signed(spread);
       t.weight[l]  = 16'(draw(0, weight_max));
+      t.factor[l]  = draw_factor();
     end
     for (int r = 0; r < NUM_RBAR; r++) begin
       t.rbar[r].re = draw_signed(r_spread);
@@ -158,6 +196,90 @@ module tb_engine;
       MIX_PRUNE: t.lmax = 16'(draw(1, 400));
       default:   t.lmax = 16'(($urandom % 2 == 1) ? draw(1, 65535) : draw(1, 2000));
     endcase
+    return t;
+  endfunction
+
+  // One level shape at one modulation, for every level in use
+  function automatic task_t make_shape(input shape_e shape, input mod_e mod, input logic [7:0] tag);
+    task_t t;
+    int side;
+    t = make_task(MIX_RANDOM, tag);
+    side = int'(mod_side(mod));
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      t.level_mod[l] = mod;
+    end
+    case (shape)
+      // 16-QAM: c_re between 1.55 and 1.95 is nearer the inner point 1, and with
+      // w < 0.99 the energy term makes the outer point 3 the ML choice
+      SHAPE_INNER_OUTER: begin
+        t.nt = 3'd1;
+        t.level_mod[0] = MOD_16QAM;
+        level_factor(0.25 + 0.7 * real'(draw(0, 1000)) / 1000.0, MOD_16QAM, t.weight[0],
+                     t.factor[0]);
+        t.ybar[0].re = 16'(draw(1587, 1997));
+        t.ybar[0].im = draw_signed(3000);
+        if ($urandom % 2 == 1) begin
+          t.ybar[0].re = -t.ybar[0].re;
+        end
+        if (tag[0]) begin
+          {t.ybar[0].re, t.ybar[0].im} = {t.ybar[0].im, t.ybar[0].re};
+        end
+      end
+      // Centres 2 to 12 spacings beyond the edge point, some past the clamp
+      SHAPE_OUTSIDE: begin
+        t.nt = 3'(draw(1, 4));
+        for (int l = 0; l < MAX_LAYERS; l++) begin
+          int beyond;
+          beyond = (side - 1 + 2 * draw(2, 12)) * 1024 + draw(-400, 400);
+          beyond = (beyond > 32767) ? 32767 : beyond;
+          t.ybar[l].re = 16'(($urandom % 2 == 1) ? -beyond : beyond);
+          t.ybar[l].im = ($urandom % 2 == 1) ? 16'(($urandom % 2 == 1) ? -beyond : beyond)
+                                              : draw_signed(side * 1024);
+          level_factor(0.5 + 4.0 * real'(draw(0, 1000)) / 1000.0, mod, t.weight[l], t.factor[l]);
+        end
+        for (int r = 0; r < NUM_RBAR; r++) begin
+          t.rbar[r].re = draw_signed(300);
+          t.rbar[r].im = draw_signed(300);
+        end
+      end
+      // r² just above (1 + 1/16)·σ²: f near 17, centres far outside the grid
+      SHAPE_ILL: begin
+        t.nt = 3'(draw(1, 4));
+        for (int l = 0; l < MAX_LAYERS; l++) begin
+          int  beyond;
+          real alpha2;
+          alpha2 = (mod == MOD_QPSK) ? 0.5 : (mod == MOD_16QAM) ? 0.1 : (mod == MOD_64QAM) ? 1.0 / 42.0
+                                                                                             : 1.0 / 170.0;
+          t.weight[l] =
+              WEIGHT_W'(int'(128.0 * alpha2 * (1.0625 + 0.05 * real'(draw(0, 100)) / 100.0)));
+          t.factor[l] = FACTOR_W'(draw(32000, 35300));
+          beyond = (side - 1 + draw(1, 9)) * 1024 + draw(-1000, 1000);
+          beyond = (beyond > 32767) ? 32767 : beyond;
+          t.ybar[l].re = 16'(($urandom % 2 == 1) ? -beyond : beyond);
+          t.ybar[l].im = 16'(($urandom % 2 == 1) ? -beyond : draw(-beyond, beyond));
+        end
+      end
+      // T1 at its largest and a strong channel, so that stage 1 exhausts the tree
+      SHAPE_EXHAUST: begin
+        t.nt = 3'(draw(1, 2));
+        t.t1 = 8'd255;
+        for (int l = 0; l < MAX_LAYERS; l++) begin
+          t.ybar[l].re = 16'((2 * draw(0, side - 1) - side + 1) * 1024 + draw(-700, 700));
+          t.ybar[l].im = 16'((2 * draw(0, side - 1) - side + 1) * 1024 + draw(-700, 700));
+          level_factor(real'(draw(200, 4000)) / 128.0, mod, t.weight[l], t.factor[l]);
+        end
+        for (int r = 0; r < NUM_RBAR; r++) begin
+          t.rbar[r].re = draw_signed(1500);
+          t.rbar[r].im = draw_signed(1500);
+        end
+        t.lmax = 16'(draw(1, 65535));
+      end
+      default: ;
+    endcase
+    if (t.t1 < 8'(t.nt)) begin
+      t.t1 = 8'(t.nt);
+    end
+    t.cap = CAP_W'(int'(t.t1) + stage2_budget(t));
     return t;
   endfunction
 
@@ -217,6 +339,19 @@ module tb_engine;
     end
   endtask
 
+  task automatic send_shape(input shape_e shape, input mod_e mod);
+    task_t t;
+    while (pending[next_tag]) begin
+      @(posedge clk);
+    end
+    t = make_shape(shape, mod, next_tag);
+    open_case[next_tag] = 1'b0;
+    shape_of[next_tag] = shape;
+    shaped[next_tag] = 1'b1;
+    next_tag++;
+    send(t);
+  endtask
+
   // Result checks
   // Events the cases must reach
   function automatic void count_events(input result_t r, input task_t t);
@@ -240,11 +375,27 @@ module tb_engine;
     if (zero) hits["delta_zero"]++;
     if (t.t1 == 8'(t.nt)) hits["t1_equals_nt"]++;
     if (r.visits == t.cap) hits["visits_at_cap"]++;
+    if (shaped[t.tag]) begin
+      case (shape_of[t.tag])
+        // The model's path took the outer point on the axis between 1 and 3
+        SHAPE_INNER_OUTER: begin
+          if (r.label[0][t.tag[0]?3 : 2]) hits["ml_outer_point"]++;
+        end
+        SHAPE_OUTSIDE: hits[$sformatf("outside_mod%0d", int'(t.level_mod[0]))]++;
+        SHAPE_ILL: hits[$sformatf("ill_mod%0d", int'(t.level_mod[0]))]++;
+        SHAPE_EXHAUST: begin
+          if (!r.s1_cap_hit)
+            hits[$sformatf("exhausted_mod%0d_nt%0d", int'(t.level_mod[0]), r.nt)]++;
+        end
+        default: ;
+      endcase
+    end
   endfunction
 
   task automatic compare(input result_t got);
     result_t want;
     logic [7:0] tag;
+    int errors_before;
     tag = got.tag;
     if (!pending[tag]) begin
       $error("tb_engine: result for tag %0d that is not pending", tag);
@@ -252,6 +403,7 @@ module tb_engine;
       return;
     end
     want = expected[tag];
+    errors_before = errors;
     count_events(want, sent[tag]);
     pending[tag] = 1'b0;
     pending_count--;
@@ -294,6 +446,9 @@ module tb_engine;
     if (got.visits > sent[tag].cap) begin
       $error("tb_engine: tag %0d used %0d visits over its cap %0d", tag, got.visits, sent[tag].cap);
       errors++;
+    end
+    if (errors != errors_before) begin
+      $display("tb_engine: tag %0d task %h", tag, sent[tag]);
     end
     if (errors > 20) begin
       $fatal(1, "tb_engine: too many errors");
@@ -456,6 +611,7 @@ module tb_engine;
     for (int t = 0; t < TAGS; t++) begin
       pending[t]   = 1'b0;
       open_case[t] = 1'b0;
+      shaped[t]    = 1'b0;
     end
     jp_flush = 1'b0;
     disp_eng_valid = 1'b0;
@@ -481,6 +637,26 @@ module tb_engine;
       end
     end
     $display("tb_engine: directed mixes done, %0d checked", checked_count);
+
+    // Level shapes of the ML metric at every modulation
+    for (int n = 0; n < 60; n++) begin
+      send_shape(SHAPE_INNER_OUTER, MOD_16QAM);
+      drain(4000);
+    end
+    for (int m = 0; m < 4; m++) begin
+      for (int n = 0; n < 30; n++) begin
+        send_shape(SHAPE_OUTSIDE, mod_e'(m));
+        drain(4000);
+        send_shape(SHAPE_ILL, mod_e'(m));
+        drain(4000);
+        send_shape(SHAPE_EXHAUST, mod_e'(m));
+        drain(4000);
+      end
+    end
+    for (int t = 0; t < TAGS; t++) begin
+      shaped[t] = 1'b0;
+    end
+    $display("tb_engine: level shapes done, %0d checked", checked_count);
 
     // Back-to-back with stalls
     ready_percent = 60;
@@ -539,7 +715,24 @@ module tb_engine;
           "delta_zero",
           "t1_equals_nt",
           "visits_at_cap",
-          "centre_clamped"
+          "centre_clamped",
+          "ml_outer_point",
+          "outside_mod0",
+          "outside_mod1",
+          "outside_mod2",
+          "outside_mod3",
+          "ill_mod0",
+          "ill_mod1",
+          "ill_mod2",
+          "ill_mod3",
+          "exhausted_mod0_nt1",
+          "exhausted_mod0_nt2",
+          "exhausted_mod1_nt1",
+          "exhausted_mod1_nt2",
+          "exhausted_mod2_nt1",
+          "exhausted_mod2_nt2",
+          "exhausted_mod3_nt1",
+          "exhausted_mod3_nt2"
       };
       foreach (needed[n]) begin
         if (!hits.exists(needed[n])) begin

@@ -24,6 +24,7 @@ dsd_rotate        rotation                ȳ for four REs per group, tag allocat
 dsd_dispatch      dispatcher              RE queue, engine choice, budgets, erasure bypass
 dsd_engine        engine                  node pipeline, stage 1 and stage 2, four contexts
 dsd_llr           LLR unit                result arbitration, scaling, saturation
+dsd_classifier    classifier              park table, votes, decision, re-run queue
 dsd_rob           reorder buffer          128 tags, in-order release, abort flush
 dsd_packer        output packer           16-LLR beats, TKEEP, TUSER, TLAST, job counts
 ================= ======================= ==================================================
@@ -118,6 +119,213 @@ reports idle. While it is high:
 ``*_idle`` is high when a unit holds no record and has nothing in progress.
 The job processor only looks at it during a flush. Tag pointers keep counting
 across a flush.
+
+Classification
+--------------
+
+In an interference job the REs after a group's vote window wait for the
+group's decision, so the dispatcher can no longer hand REs out strictly in
+arrival order. Four units take part. The rotation marks each RE's group and
+window position, the dispatcher keeps waiting REs in the RE store and
+dispatches by readiness, the engines park the window's results at the
+classifier (``dsd_classifier``), and the classifier counts the votes, decides,
+and queues the window's REs for their second run. The rules are in the
+detection chapter ("Interference mode"). This section covers the flow. REs of
+jobs with NI = 0 take none of these paths.
+
+Window tracking
+~~~~~~~~~~~~~~~
+
+The rotation follows the job's REs in stream order. It opens a classification
+group at the job's first RE, at the first RE of every symbol, and at the first
+RE whose PRB lies G PRBs past the open group's first PRB p. The group takes the
+next 4-bit group number, which rolls over at 16 and keeps counting across
+jobs. Its window size W = min(N, 12·min(G, PRB_COUNT - p)) is known when it
+opens, so the first W REs of the group are marked as window REs without
+waiting for the group's end. Only comparisons, a subtraction and a multiply by
+12 are needed, and no division.
+
+Sixteen numbers are enough. A group has at least 12 REs and is live while
+one of its REs holds a tag or more of its REs are still to come. The 128 tags
+in flight touch at most 12 groups, and the group being filled may be one more,
+so at most 13 groups are live and a number is never reused while its group is
+live.
+
+Dispatcher
+~~~~~~~~~~
+
+When the dispatcher writes an RE of an interference job into the RE store, it
+sends the classifier an intake record if the RE opens its group or abstains.
+The RE is then handled as below when it reaches the head of the arrival
+queue.
+
+================================= ============================================
+RE                                Handling
+================================= ============================================
+erased                            erasure path as usual, and an abstention
+                                  when it is a window RE
+window RE, every interferer       abstention, then a decided task at once
+level dropped
+window RE, otherwise (voter)      extended task
+after the window, group decided   decided task
+after the window, not decided     held
+================================= ============================================
+
+The arrival queue keeps its order. When its head is an RE that must be held,
+the dispatcher sets the RE's bit in the held set (one bit per tag, in flops)
+and moves on, so the REs behind it are never blocked, whether they belong to
+the next group's window, are erasures, or belong to the other job. Every tag
+also keeps its group number in flops. When a decision record arrives, every
+held RE of that group moves to the released set in the same cycle, found by
+comparing the group numbers of all 128 tags. An RE that reaches the head in
+the cycle its group's decision arrives must see the decision, so no RE is
+ever held once its group has decided (an assertion checks this).
+
+The dispatcher keeps its own copy of every group's decision (16 entries of a
+decided bit and two modulations), written by the decision record and cleared
+when the group number is opened again. It builds a decided task's alphabets
+from it.
+
+The next task is taken in this order of priority:
+
+1. the head of the re-run queue,
+2. a released RE, the one closest to the oldest tag first,
+3. the head of the arrival queue.
+
+The order among ready REs changes no result, because every run depends only
+on its own RE and its group's decision. The dispatcher computes each task's
+stage-1 limit S1 and starting visit count u from the run's row in the
+detection chapter's budget table. For a resume or a re-run it reads the RE
+store at the record's tag.
+
+Classifier
+~~~~~~~~~~
+
+The group table has 16 entries in flops, one per group number:
+
+=============== ======= =====================================================
+Field           Bits    Meaning
+=============== ======= =====================================================
+valid           1       the number is in use, from the group's open until
+                        the number is opened again
+slot            1       job slot
+first           7       tag index of the group's first RE
+size            7       window size W
+count           7       window REs parked or abstained
+votes           2×4×7   V_i(m), interferer i, modulation m
+decided         1       the decision has been taken
+decision        2×2     d_i per interferer
+walk            1       the walker still has to visit the window
+=============== ======= =====================================================
+
+The park table holds one record per tag index, 128 entries of 48 bits in a
+``dsd_ram_1r1w`` (6,144 bits, so a macro): the path as two 4-bit axis indices
+per level, the vote of each interferer (a valid bit and a modulation), the
+visits u and ``s1_cap_hit``. A parked bit per tag in flops tells which entries
+hold a record, and an entry is never read without it.
+
+Parking. An engine sends a park record on ``eng_cls_park_*`` when an extended
+run ends. A round-robin arbiter over the 16 engines accepts one record per
+cycle. The classifier writes the park table at the record's tag, sets the
+parked bit, adds the record's votes to its group's counters and increments
+count. Intake records arrive from the dispatcher at one per cycle, and an
+abstention increments count too, so count can grow by two in one cycle.
+
+Decision. When an open group is not decided and count equals W, the
+classifier compares the votes (V_i(l) + VBIAS < V_i(m) for at most three m per
+interferer, 9-bit sums), registers the decision, sends the decision record to
+the dispatcher and sets the group's walk bit.
+
+Walker. The walker serves one group with its walk bit set at a time, the
+oldest first, and visits the tags of its window, first to first + W - 1, one
+per cycle. For a tag with its parked bit set it reads the park table, clears
+the bit, compares the record's votes with the decision (a voter agrees when
+every valid vote equals d_i), and pushes a re-run record, marked resume or
+re-run, into the re-run queue. The re-run queue is a 4-entry ``dsd_fifo``,
+and the walker waits while it is full. When the walk ends, the group's walk
+bit clears. The walker takes one window RE per cycle.
+
+A park record that reaches the classifier after its group's decision is
+judged at once: it is parked as usual and sets the group's walk bit
+again, so the walker queues it against the decision already taken. Because
+the decision waits for every voter, this cannot happen under the window rule,
+and the classifier's checker asserts that it does not.
+
+Progress
+~~~~~~~~
+
+The oldest RE in flight can always make progress, so no circular wait forms,
+even with all 128 tags allocated and REs parked and held.
+
+* If it is a window RE, its whole window lies within the 64 tags that start
+  at it, all of which the rotation can allocate. Every voter then runs and
+  parks, the group decides, and the RE either runs or is queued.
+* If it is held, the window of its group is older and has left the reorder
+  buffer. A voter only leaves after its second run, and an abstaining RE
+  counts when it is written, so the decision was taken and the RE cannot
+  still be held.
+* Engines hold only running REs, and the re-run queue and the released set
+  hold only REs that can run. The re-run queue's priority cannot starve the
+  others, because each voter enters it once.
+
+Abort and reset
+~~~~~~~~~~~~~~~
+
+While ``jp_flush`` is high, the classifier clears its group table, its parked
+bits, its walker and the re-run queue, and accepts and drops park and intake
+records. The dispatcher clears the held and released sets and its decision
+copies along with its arrival queue, and ignores decision records. The
+rotation restarts window tracking with the next job's first RE.
+``cls_idle`` is high when the group table, the parked bits and the re-run
+queue are empty, the walker is idle and no record waits in the classifier's
+input registers, which holds once the flush has cleared them. The
+abort completes only when it is high, together with the other units' idle
+signals. A reset clears the same state. The park table's contents are not
+reset, and the parked bits keep stale entries from being read.
+
+Records
+~~~~~~~
+
+The records below extend those of ``dsd_pkg``. Widths are in bits.
+
+=================== ======================== ====================================================
+Record              From, to                 Fields
+=================== ======================== ====================================================
+``qr_out_t``        QR unit, rotation        adds ``drop`` (1 per level)
+``re_t``            rotation, dispatcher     adds ``drop`` (1 per level), ``ns`` (3), the
+                                             interferer of each level (``level_interferer``
+                                             and ``level_index``, 1 each per level), group
+                                             number (4), window bit, open bit and W (7, on
+                                             the group's first RE). ``level_mod`` of an
+                                             interferer level holds its grid modulation
+``task_t``          dispatcher, engine       adds the run (2: decided, extended, resume), an
+                                             alphabet per level (4, bit m for modulation m),
+                                             ``drop``, ``ns``, S1 (8), u (9), the resume path
+                                             (8 per level) and its ``s1_cap_hit``, the group
+                                             number and each level's interferer
+park record         engine, classifier       tag (8), slot, group number, path (8 per level),
+                                             vote per interferer (valid and modulation, 3
+                                             each), visits (9), ``s1_cap_hit``
+intake record       dispatcher, classifier   group number, slot, open bit with first tag and
+                                             W, abstention bit
+decision record     classifier, dispatcher   group number, ``d_i`` (2 per interferer)
+re-run record       classifier, dispatcher   tag, slot, group number, resume bit, path (8 per
+                                             level), visits (9), ``s1_cap_hit``
+``result_t``        engine, LLR unit         adds ``ns`` (3): the LLR unit writes no byte for
+                                             levels at or above it
+``rob_meta_t``,     rotation, reorder        add ``ns`` (3): the packer sends layers 0 to
+``release_t``       buffer, packer           ns - 1 only
+=================== ======================== ====================================================
+
+With NI = 0, ``ns`` equals NT, every alphabet holds the level's own
+modulation, and the run is decided, so plain jobs see no change. Votes,
+resumes and re-runs are counted (interface chapter, "Health counters"): a vote
+when the classifier adds it, a resume or a re-run when the dispatcher hands
+its task to an engine.
+
+Interference mode has no throughput figure. Every voter is loaded twice, and
+a resume spends up to NT more visits on its path, so its rate is measured and
+reported rather than promised.
 
 Reset
 -----

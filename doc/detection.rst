@@ -260,20 +260,306 @@ Interference mode
 
 Interference mode is not built yet, and descriptors with NI > 0 are rejected.
 The rules it will follow are fixed here so that the model can be written
-ahead of it.
+ahead of it. They follow the thesis "Low-Complexity Soft-Output Sphere
+Decoding with Modified Repeated Tree Search Strategy" (sections 4.1.1 and
+4.1.2), and anything not stated here is as in plain mode.
 
-* Only the first N REs of a classification group (its vote window, erasures
-  abstaining) are searched with the extended alphabet. The group's later REs
-  wait in the RE store until the group's decision and then run with the decided
-  alphabet. An RE's LLRs therefore depend only on the input, never on stall
-  timing.
-* The interferer levels are at the root (modified ordering), and only desired
-  levels are counter levels in stage 2.
-* At an interferer level the energy term and the level factor use the largest
-  symbol energy over the union of the candidate modulations, so that every
-  candidate gets the same constant.
-* The decision for two candidates is V_I + V_bias against V_II, with I the
-  lower order. On a tie, V_I + V_bias = V_II, the lower order is chosen. With
-  more candidates, every higher-order candidate is compared with the lowest
-  order one in the same way, and the highest-order candidate that beats it
-  wins. A window with no votes decides the lowest order.
+An interference job has NS desired layers (0 to NS-1) with known modulations
+and NI = 1 or 2 interfering layers (NS to NT-1). Interferer i, layer NS + i,
+has a candidate set C_i of two to four modulations (``CAND``), and its
+modulation is decided once per classification group by a vote. Only the first
+REs of a group take part in the vote. They are searched over the extended
+alphabet, the union of the candidates, and then finish with the decided one.
+Every other RE is searched with the decided modulation only.
+
+Levels and grids
+~~~~~~~~~~~~~~~~
+
+With NI > 0 the QR unit always uses the modified order, so levels 0 to NS-1
+hold the desired layers and levels NS to NT-1 the interferers, the root among
+them. Level k ≥ NS holds interferer i = ``perm[k]`` - NS. The QR unit folds an
+interferer's column with the normalisation of its finest candidate M_i, the
+highest-order member of C_i (QR chapter, "Interferer columns"). The level's
+units are therefore those of M_i's grid, in which M_i's points are odd
+integers, and w_k, f_k and ȳ_k are in those units too.
+
+Each level has a grid (the modulation of its normalisation) and an alphabet
+A_k, the set of modulations its children come from.
+
+================================= ========== ==========================
+Level                             Grid       Alphabet A_k
+================================= ========== ==========================
+desired                           mod        {mod}
+interferer i, extended stage 1    M_i        C_i
+interferer i, any other search    M_i        {d_i}, the group's decision
+================================= ========== ==========================
+
+The rules below cover all three rows. For a desired level they are exactly
+the plain-mode rules of the sections above.
+
+Points and centre
+~~~~~~~~~~~~~~~~~
+
+A point of modulation m has axis indices a from 0 to L_m - 1 and axis values
+v = 2a - L_m + 1 on m's own grid, as in plain mode. On a level with grid M its
+coordinate in the level's units (Q5.10) is X = v·2^10 when m = M, and
+otherwise ``X = ±round(|v| · α_m / α_M · 2^10)`` with the sign of v, from the
+table below. Every such point lies inside the outer points of M's grid.
+
+========== ========== ===========================================
+Grid M     m          X for \|v\| = 1, 3, 5, 7
+========== ========== ===========================================
+16-QAM     QPSK       2290
+64-QAM     QPSK       4693
+64-QAM     16-QAM     2099, 6296
+256-QAM    QPSK       9441
+256-QAM    16-QAM     4222, 12666
+256-QAM    64-QAM     2060, 6180, 10301, 14421
+========== ========== ===========================================
+
+Centre. For level k below a path with coordinates X_j (j > k), per component
+
+``acc = ȳ_k - floor(Σ_{j>k} R̄_kj · X_j / 2^10)``
+
+with exact complex products and one floor of the whole sum. When every X_j is
+v_j·2^10 this is the plain formula. The clamp to
+[-(L+8)·2^10, (L+8)·2^10 - 1] takes L of the level's grid, so an interferer
+level is clamped by M_i's side. The axis term uses ``e = c - X``, and the
+distance D is formed as in plain mode.
+
+Energy term. Let t be the highest-order modulation of A_k. A point of m adds,
+per axis,
+
+``ε = round(2^6 · (α_t² (L_t - 1)² - α_m² v²))``
+
+so that every modulation of the alphabet is measured against the same largest
+energy, and ``E = ε(a_re) + ε(a_im)`` as in plain mode. For t = m this is the
+plain table. The other pairs are:
+
+========== ========== ===========================================
+Top t      m          ε for \|v\| = 1, 3, 5, 7
+========== ========== ===========================================
+16-QAM     QPSK       26
+64-QAM     QPSK       43
+64-QAM     16-QAM     68, 17
+256-QAM    QPSK       53
+256-QAM    16-QAM     78, 27
+256-QAM    64-QAM     83, 71, 47, 10
+========== ========== ===========================================
+
+In extended stage 1 the top is M_i, and after the decision it is d_i, so a
+decided level uses the decided modulation's own E_max. The increment is
+``((D · w) >> 7) + E`` as in plain mode.
+
+Child order
+~~~~~~~~~~~
+
+The shifted centre c' comes from c and f_k as in plain mode, in the level's
+units. A level runs one bounded Schnorr-Euchner enumerator per modulation m of
+A_k, each with its own K = min(L_m, 4), its own axis candidates and its own
+row pointers. Per axis, the plain steps change as follows.
+
+1. The centre on m's grid is ``c'_m = c'`` when m is the grid's modulation, and
+   otherwise ``c'_m = ((c' >> 4) · μ) >> 11`` with the exact product, both
+   shifts floors, and μ from the table below. The nearest index a0 is taken
+   from c'_m with L = L_m.
+2. The zigzag goes up first when ``c' >= X(a0)``, in the level's units.
+3. The order terms are in the level's units:
+   ``t' = min(floor((c' - X(a))² / 2^16), 2^22 - 1)``.
+
+========== ========== ========
+Grid M     m          μ
+========== ========== ========
+16-QAM     QPSK       14654
+64-QAM     QPSK       7151
+64-QAM     16-QAM     15989
+256-QAM    QPSK       3554
+256-QAM    16-QAM     7947
+256-QAM    64-QAM     16287
+========== ========== ========
+
+μ is ``round(2^15 · α_M / α_m)``, unsigned Q1.15. Note that c' >> 4 always
+fits in 16 signed bits.
+
+Each enumerator's head is the child it would give next in plain mode (the
+eligible row with the smallest D', the lower row on a tie). The level's next
+child is the head with the smallest D', the lower-order modulation on a tie,
+and only that enumerator moves on. The level is exhausted when every
+enumerator is. A child carries its modulation, and the path's point at an
+interferer level gives that level's chosen modulation.
+
+Because the order terms of every modulation are in the level's units and the
+energy constant is shared, D' orders the children of all candidates by their
+increments, up to the rounding of f, μ, X, t' and the energy table. The
+metrics are exact whatever the order.
+
+Dropped levels
+~~~~~~~~~~~~~~
+
+The ill-conditioning erasure applies to desired levels only. An interferer
+level that fails the test is dropped, and the QR unit marks it with
+``drop[k]``. A dropped level is not part of the tree:
+
+* its coordinate is X = 0 in every centre below it (the QR unit also clears
+  its row and column of R̄);
+* it takes no visit and adds no increment, so PM[k] = PM[k+1] and
+  P̂_k = P̂_(k+1);
+* its RE abstains from interferer i's vote, and agrees with any decision for
+  it.
+
+Stage 1 then runs over the remaining levels. In its procedure, "k+1" and "k-1"
+stand for the nearest level above or below k that is not dropped, "NT-1"
+for the highest level that is not dropped, and "NT == 1" for a tree in which
+level 0 is the only level left. Level 0 is desired and never dropped, so a
+descent takes at most NT visits and ends at a leaf as before.
+
+Groups and windows
+~~~~~~~~~~~~~~~~~~
+
+A classification group is G PRBs of one OFDM symbol, counted from the job's
+first PRB: PRBs 0 to G-1 of the job, then G to 2G-1, and so on, where the
+last group of a symbol has the PRBs left over. Groups never span symbols. The
+vote window is the first N REs of the group in stream order, or all of them
+when the group has fewer. Every RE of the window is one of these:
+
+* erased, when it leaves the dispatcher as an erasure, and it abstains;
+* without an interferer, when every interferer level of its channel group is
+  dropped. It abstains too, because its result does not depend on the
+  decision, and it runs at once as a decided RE;
+* a voter, which runs the extended stage 1 and parks.
+
+The group's decision is taken when every voter of its window has parked. The
+group's REs after the window are searched as decided REs once the decision is
+known. A window, a decision and the runs below depend only on the REs'
+positions and inputs, so an RE's LLRs never depend on stall timing.
+
+Runs and budget
+~~~~~~~~~~~~~~~
+
+Every RE of an interference job has the budget cap = T1 + T2, where T2 = Σ
+b_i (NT + 1 - i) is summed over the desired levels only (i = NI + 1 to NT,
+counting from the root). Visits count as in plain mode. Each RE ends with one
+of the runs below, which start with u visits already spent, count every visit
+against the same cap, and limit stage 1 to S1 of its own visits.
+
+=========== ====================================================== ============== ========
+Run         Stage 1                                                Then           u
+=========== ====================================================== ============== ========
+extended    extended alphabet, S1 = min(T1, cap - NT)              park           0
+resume      the parked path, one visit per level that is not       stage 2        parked
+            dropped                                                               visits
+re-run      decided alphabet, S1 = max(NT, min(T1,                 stage 2        parked
+            cap - u - NS(NS+1)/2))                                                visits
+decided     decided alphabet, S1 = T1                              stage 2        0
+=========== ====================================================== ============== ========
+
+Stage 2 stops when the RE's visits reach cap, as in plain mode. ``s1_cap_hit``
+is set when a stage 1 ended because it reached its S1. For a resume it is the
+flag of the extended run.
+
+The field check requires cap ≥ 2·NT in interference mode, which guarantees
+that every run completes its first descent:
+
+* the extended S1 is at least NT, since T1 ≥ NT and cap - NT ≥ NT;
+* a parked RE has at least cap - (cap - NT) = NT visits left, which covers a
+  resume's re-evaluation and a re-run's first descent;
+* the re-run's S1 is never above the visits left, because these are at least
+  NT and at least min(T1, cap - u - NS(NS+1)/2).
+
+So no RE exceeds T1 + T2. The re-run keeps NS(NS+1)/2 visits for stage 2 when
+it can, one counter path per desired level with b = 1. With the defaults
+T1 = 20 and b = [4 4 4 4] at NT = 4 and NS = 2, T2 = 4·2 + 4·1 = 12 and
+cap = 32. An extended run stops at 20 visits at most. A resume after 20 takes
+4 for its path and leaves 8 for stage 2, and a re-run after 20 has 12 left,
+searches with S1 = max(4, min(20, 9)) = 9 and leaves at least 3 for stage 2.
+The smallest budget allowed at NT = 4 and NS = 2 is b = 1 and T1 = 5 (T2 = 3,
+cap = 8). There the extended run stops at 4, the resume or the re-run takes
+the other 4, and stage 2 gets none, so every LLR of such an RE is at the clip.
+Note that T1 = NT, which plain mode allows, is rejected here unless
+T2 ≥ NT.
+
+Resume. The parked path is evaluated again from the root down, with the
+decided alphabet: each level that is not dropped is entered (its centre from
+the path above), and its parked point is visited, giving
+PM[k] = min(PM[k+1] + inc, 2^24 - 1) with the decided energy table. There is
+no radius test. d_ML = PM[0], and P̂_k and ĉ_k are those of this pass. Stage 2
+then runs as in plain mode. Only the energy table makes these metrics differ
+from the extended run's.
+
+Re-run. Stage 1 starts again from the root with the decided alphabet and
+limit S1, keeping the best leaf as in plain mode, and stage 2 follows.
+
+Vote and decision
+~~~~~~~~~~~~~~~~~
+
+Every voter gives, for each interferer i whose level is not dropped, one vote
+to the modulation of its path's point at that level. V_i(m) is the number of
+votes of interferer i for m in the window. Votes are counted per interferer,
+so a voter with both interferers votes twice, once for each.
+
+Let l be the lowest-order candidate of C_i. A higher-order candidate m beats l
+when ``V_i(l) + VBIAS < V_i(m)``. The decision d_i is the highest-order
+candidate that beats l, or l when none does. With two candidates this is the
+thesis rule V_I + V_b against V_II, and:
+
+* a tie, V_I + V_b = V_II, decides I, the lower order;
+* a window without votes decides l, because VBIAS is never negative.
+
+For example, with N = 16, VBIAS = 6 and C = {QPSK, 16-QAM, 64-QAM}, the votes
+(QPSK 2, 16-QAM 9, 64-QAM 5) decide 16-QAM, because 2 + 6 < 9 and 2 + 6 ≥ 5.
+The votes (QPSK 5, 16-QAM 11) decide QPSK, because 5 + 6 = 11 is a tie.
+
+After the decision each voter resumes when it agrees with it, and re-runs
+otherwise. A voter agrees when, at every interferer level that is not dropped,
+its path's modulation is d_i.
+
+Stage 2 and output
+~~~~~~~~~~~~~~~~~~
+
+Only desired levels are counter levels: stage 2 visits i = NI + 1 to NT from
+the root (k = NS-1 down to 0), and the interferer points stay those of the
+stage-1 path (the resumed or re-run path) with the decided modulation's
+coordinates. The engine result's labels and magnitudes of interferer levels
+are 0, and the LLR unit writes no byte for them. An RE therefore sends the
+LLRs of layers 0 to NS-1 only, Σ bits(mod[l]) over l < NS, in original layer
+order. An erased RE sends as many zeros.
+
+An extended run does not return an engine result. It parks a record with its
+path (both axis indices of every level), the chosen modulation of every
+interferer level that is not dropped, its visits u and its ``s1_cap_hit``.
+
+Example
+~~~~~~~
+
+Take an interferer level with C = {QPSK, 16-QAM}, so the grid is 16-QAM, with
+c = (1331, -410), which is (1.30, -0.40), f = 2560 (1.25) and w = 64 (0.5).
+Then c' = ((1331·2560) >> 11, (-410·2560) >> 11) = (1663, -513).
+
+The 16-QAM enumerator works on the level's own grid. On the I axis a0 = 2
+(v = +1), and 1663 ≥ 1024, so the zigzag goes up first through indices 2, 3,
+1, 0 with t' = 6, 30, 110, 342. On the Q axis a0 = 1 (v = -1), up first
+through 1, 2, 0, 3 with t' = 3, 36, 99, 196.
+
+The QPSK enumerator maps the centre: c'_m = ((1663 >> 4) · 14654) >> 11 = 736
+and ((-513 >> 4) · 14654) >> 11 = -237. On the I axis a0 = 1 (v = +1, X =
+2290), and 1663 < 2290, so it goes down first through 1, 0 with t' =
+floor(627² / 2^16) = 5 and floor(3953² / 2^16) = 238. On the Q axis a0 = 0
+(X = -2290), up first through 0, 1 with t' = 48, 119.
+
+The first five children are:
+
+==== ========== ============== ===== ===== ===== =====
+#    m          point          D'    D     E     inc
+==== ========== ============== ===== ===== ===== =====
+1    16-QAM     (+1, -1)       9     28    102   116
+2    16-QAM     (+3, -1)       33    208   51    155
+3    16-QAM     (+1, +1)       42    130   102   167
+4    QPSK       (+1, -1)       53    271   52    187
+5    16-QAM     (+3, +1)       66    310   51    206
+==== ========== ============== ===== ===== ===== =====
+
+The QPSK head stays at D' = 5 + 48 = 53 until the 16-QAM heads pass it. Its
+metric uses X = (2290, -2290): e = (-959, 1880), D = 56 + 215 = 271, and
+E = 26 + 26 from the table for top 16-QAM, so inc = ((271·64) >> 7) + 52 =
+187 (2.92 in LLR units). All 20 children come out in this way, and here their
+increments rise strictly along the order, from 116 to 961.

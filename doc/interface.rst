@@ -107,10 +107,12 @@ packet. The packet holds the LLRs of the job's REs in RE order, packed without
 gaps, sixteen 8-bit LLRs per beat with LLR *i* of the beat in
 ``[8i+7:8i]``. Within an RE the LLRs come in original layer order, and within
 a layer in the bit order of the TS 38.211 modulation mapping (b0 first), so an
-RE carries 2 to 32 LLRs. ``tkeep`` is all ones except on the last beat of a
-packet, where it marks the valid bytes from byte 0 upwards. ``tuser[i]`` is set
-when LLR *i* belongs to an erased RE. ``tlast`` is set on the packet's last
-beat.
+RE carries 2 to 32 LLRs. In interference mode (NI > 0) only the desired layers
+0 to NS-1 are sent, so an RE carries one LLR per bit of mod[0] to mod[NS-1],
+and an erased RE sends as many zeros. ``tkeep`` is all ones except on the last
+beat of a packet, where it marks the valid bytes from byte 0 upwards.
+``tuser[i]`` is set when LLR *i* belongs to an erased RE. ``tlast`` is set on
+the packet's last beat.
 
 An LLR is a two's complement byte. A positive value favours bit 0. Every LLR
 of an RE that is not erased has a magnitude from 1 to 127. Every LLR of an
@@ -191,22 +193,26 @@ Word Bits       Field          Meaning and check
 1    [2:0]      NT             Layers, 1 to 4.
 1    [6:4]      NS             Desired layers (layers 0 to NS-1), 1 to NT.
 1    [9:8]      NI             Interfering layers (layers NS to NT-1), 0 to 2, NS + NI = NT.
-1    [12]       ORDER          0: standard sorted order. 1: modified order.
+1    [12]       ORDER          0: standard sorted order. 1: modified order. Ignored when NI > 0,
+                               where the modified order is always used.
 1    [23:16]    MOD            Two bits per layer, layer *l* at [17+2l:16+2l]: 0 QPSK,
                                1 16-QAM, 2 64-QAM, 3 256-QAM. Interferer entries are unused.
 1    [31:24]    CAND           Candidate modulation sets of interferer 0 ([27:24]) and 1
-                               ([31:28]), one bit per modulation; nonzero for each interferer.
+                               ([31:28]), bit m for the modulation coded m in MOD. Two to four
+                               bits set for each interferer i < NI. Ignored for i ≥ NI.
 2    [3:0]      SYM_FIRST      First OFDM symbol, 0 to 13.
 2    [7:4]      SYM_COUNT      Symbols, 1 to 14, SYM_FIRST + SYM_COUNT at most 14.
 2    [16:8]     PRB_FIRST      First PRB, 0 to 272.
 2    [25:17]    PRB_COUNT      PRBs, 1 to 273, PRB_FIRST + PRB_COUNT at most 273.
-3    [7:0]      T1             Stage-1 node cap, NT to 255.
+3    [7:0]      T1             Stage-1 node cap, NT to 255. With NI > 0, T1 + T2 is also at
+                               least 2·NT.
 3    [23:8]     B              Four 4-bit counter-hypothesis counts b_1 (root, [11:8]) to
-                               b_4 ([23:20]), each 1 to 8 for the NT levels in use.
+                               b_4 ([23:20]), each 1 to 8 for the counter levels: i = 1 to NT
+                               when NI = 0, i = NI + 1 to NT when NI > 0. Others are ignored.
 3    [31:24]    LLR_SCALE      Output scale, unsigned Q4.4, nonzero.
 4    [15:0]     LMAX           LLR clip in LLR units, unsigned Q10.6, nonzero.
 4    [23:16]    N              Vote window in REs, 1 to 64 (interference mode only).
-4    [31:24]    VBIAS          Vote bias, unsigned (interference mode only).
+4    [31:24]    VBIAS          Vote bias, unsigned, any value (interference mode only).
 5    [8:0]      G              PRBs per classification group, 1 to 273 (interference mode only).
 12   [3:0]      status code    Written by the block, see `Status record`_.
 ==== ========== ============== ===================================================================
@@ -214,8 +220,12 @@ Word Bits       Field          Meaning and check
 Other bits of words 0 to 11 are reserved and ignored. A descriptor that fails
 any check in the table is rejected with FIELD_ERROR. A descriptor with NI
 greater than 0 is also rejected with FIELD_ERROR while the classifier is not
-built. The stage-2 cap is T2 = Σ b_i (NT + 1 - i) over i = 1 to NT, and the node
-budget of every RE is T1 + T2.
+built. The stage-2 cap is T2 = Σ b_i (NT + 1 - i) over the counter levels (i = 1
+to NT, or only the desired levels i = NI + 1 to NT when NI > 0), and the node
+budget of every RE is T1 + T2. In interference mode NT is at least 2, because NS
+is at least 1. MOD entries of interferer layers and ORDER are not checked
+there. The budget check keeps room for a voting RE's two first descents (see
+the detection chapter, "Interference mode").
 
 Status record
 -------------

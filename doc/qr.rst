@@ -224,6 +224,64 @@ unchanged, and ``perm``, ``filt``, ``filt_exp``, ``rbar`` and ``weight`` are
 all 0, and so is ``factor``. No step above is evaluated, so nothing divides
 by zero.
 
+Interferer columns
+------------------
+
+With NI > 0, layers NS to NT-1 are interferers whose modulation is not known,
+and the unit reads two more job parameters for them: NI and the candidate sets
+``cand[i]`` of ``jp_cfg[group.slot]``. It delivers one more output, a drop
+flag per level.
+
+=============== ============================== ====================================================
+Value           Format                         Source or destination
+=============== ============================== ====================================================
+NI              2 bits                         ``jp_cfg[group.slot].ni``
+cand[i]         4 bits, bit m for ``mod_e`` m  ``jp_cfg[group.slot].cand[i]``, interferer i < NI
+drop[k]         1 bit per level                interferer level k left out of the search
+=============== ============================== ====================================================
+
+Normalisation. Interferer layer l = NS + i is folded with the normalisation of
+its finest candidate, the highest-order modulation set in ``cand[i]``, in
+place of ``mod[l]``. Steps 2, 3 and 5 take e_l, ā_l and β_l of that
+modulation, so the grid shift c covers it, h' holds the column on that
+modulation's grid, and v[l] is σ²α² for it. For example, candidates
+{QPSK, 16-QAM} fold with 16-QAM (e = 1, ā = 41449, β = 26214). The finest
+grid's points are then odd integers in the level's units, and the other
+candidates' points lie between them, at the coordinates that the detection
+chapter gives. Step 14a needs no change, because v̂ already carries the folded
+normalisation, and so the level factor is the one the search needs at that
+level.
+
+Order. A job with NI > 0 always uses the modified order, because the job
+table holds ``order_modified = 1`` for it whatever the descriptor's ORDER
+says. Levels 0 to NS-1 take the desired columns and levels NS to NT-1 the
+interferer columns, the weaker interferer first.
+
+Dropped levels. At an interferer level (k ≥ NS) the test of step 8 does not
+set ERASE_ILL_COND. The level is dropped instead: the unit sets ``drop[k]``
+and decomposes the rest as if the column were not in the channel.
+
+* Step 10 gives ``ū[k][j] = 0`` for every j in S, so step 11 changes nothing
+  and step 12 gives a zero row of R̄. Step 9 runs as usual.
+* At the output, ``weight[k]``, ``factor[k]``, ``filt[k][r]`` and
+  ``filt_exp[k]`` are 0, and so is every ``rbar`` entry of row k or column k.
+  The rotation therefore gives ȳ_k = 0.
+* A saturation in step 15 or 18 of row k sets no flag.
+
+Every other step is unchanged, and a desired level (k < NS) that fails the
+test sets ERASE_ILL_COND as in plain mode. Levels above a dropped one thus see
+the channel without its column, and levels below it see its symbol as 0,
+which is what the search assumes. Clearing ū matters for a tiny column that
+is not exactly zero. Divided by its small pivot, the row of ū of such a
+column could saturate against a strong interferer above it, and that would
+erase the whole group through ERASE_NUMERIC. Note that the flag must be known
+before the Schur update of level k uses ū[k].
+
+A group that leaves the unit with any erase bit set has every drop flag clear,
+and so does every level of a job with NI = 0. Each flag that is set counts once
+in DROPPED_LEVELS (interface chapter, "Health counters") when its group leaves
+the unit.
+
 Flow
 ----
 

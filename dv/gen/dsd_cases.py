@@ -248,6 +248,9 @@ SLOT_SEED = 20261221
 SEQ = 0x0101
 T1 = 20
 B = [4, 4, 4, 4]
+# a second operating point of the BER test at the same cap of 60
+T1_LONG = 40
+B_LONG = [2, 2, 2, 2]
 LLR_SCALE = 16
 LMAX = 20 * 64
 # large enough that no counter path is ever abandoned, so every RE spends its cap
@@ -256,14 +259,14 @@ LMAX_NO_PRUNE = 1000 * 64
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("kind", choices=["ber", "slot", "slot_cap"])
+    parser.add_argument("kind", choices=["ber", "ber_t40", "slot", "slot_cap"])
     parser.add_argument("--out", required=True, help="case folder to write")
     parser.add_argument("--snr-file", default=os.path.join(
         os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "ber_snr.txt"))
-    # A search on a regularized metric ends early at low SNR. The run that
-    # should spend every RE's cap therefore uses correlated antennas and headers
-    # that claim a sigma^2 far below the real noise, which brought the mean to
-    # 59.5 visits of 60 with 3% of the REs erased.
+    # Stage 1 can end early at low SNR. The run that should spend every RE's
+    # cap therefore uses correlated antennas and headers that claim a sigma^2
+    # far below the real noise. With the ML metric the model's ber_case gives
+    # a mean of 59.99 visits of 60 there, with 1,274 of 39,312 REs erased.
     parser.add_argument("--cap-snr", type=float, default=10.0,
                         help="real SNR of the slot run in which every RE reaches its cap")
     parser.add_argument("--cap-declared-snr", type=float, default=25.0,
@@ -275,13 +278,15 @@ def main():
     args = parser.parse_args()
 
     snr = read_snr(args.snr_file)
-    if args.kind == "ber":
-        # 7 symbols of 240 PRBs: 20,160 REs of 4x4 16-QAM
+    if args.kind in ("ber", "ber_t40"):
+        # 7 symbols of 240 PRBs: 20,160 REs of 4x4 16-QAM, the same REs for both budgets
+        t1, b = (T1, B) if args.kind == "ber" else (T1_LONG, B_LONG)
         case = Case(4, 1, 7, 240, snr, BER_SEED)
         ml = ml_detect(case)
         errors, bits = bit_errors(case, ml)
-        case.write(args.out, SEQ, T1, B, LLR_SCALE, LMAX, ml_labels=ml)
-        print(f"ber case: snr_db={snr:.3f} res={case.res} ml_ber={errors / bits:.6f}")
+        case.write(args.out, SEQ, t1, b, LLR_SCALE, LMAX, ml_labels=ml)
+        print(f"{args.kind} case: snr_db={snr:.3f} res={case.res} ml_ber={errors / bits:.6f} "
+              f"t1={t1} b={b}")
     else:
         # a full slot: 12 data symbols of 273 PRBs, four 64-QAM layers
         at_cap = args.kind == "slot_cap"

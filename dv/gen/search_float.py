@@ -38,9 +38,12 @@ def sorted_ldl(h, sigma2):
     return gram, perm, d, upper
 
 
-def stage1(points, centre, d, upper, t1):
-    """Depth-first search from the root (level n-1); returns the point index per
-    level of the best leaf found within t1 visits, and the visits spent."""
+def stage1(points, centre, d, upper, t1, sigma2):
+    """Depth-first search from the root (level n-1) on the ML metric: each level
+    adds d_k |c_k - x|^2 + sigma2 (E_max - |x|^2), taken in increasing order.
+    Returns the point index per level of the best leaf found within t1 visits,
+    and the visits spent."""
+    energy = sigma2 * (np.max(np.abs(points) ** 2) - np.abs(points) ** 2)
     n = d.size
     x = np.zeros(n, dtype=complex)
     index = np.zeros(n, dtype=int)
@@ -50,8 +53,8 @@ def stage1(points, centre, d, upper, t1):
 
     def enter(k):
         c = centre[k] - sum(upper[k, j] * (x[j] - centre[j]) for j in range(k + 1, n))
-        dist = np.abs(points - c) ** 2
-        order[k] = (np.argsort(dist, kind="stable"), dist)
+        inc = d[k] * np.abs(points - c) ** 2 + energy
+        order[k] = (np.argsort(inc, kind="stable"), inc)
         pointer[k] = 0
 
     k = n - 1
@@ -69,7 +72,7 @@ def stage1(points, centre, d, upper, t1):
         child = children[pointer[k]]
         pointer[k] += 1
         visits += 1
-        m = metric[k + 1] + d[k] * dist[child]
+        m = metric[k + 1] + dist[child]
         if radius is not None and m >= radius:
             if k == n - 1:
                 break
@@ -92,10 +95,10 @@ def stage1(points, centre, d, upper, t1):
 
 
 def detect(case, t1):
-    """Sign decisions of the specified first stage (regularized sorted LDL and a
-    Schnorr-Euchner search stopped after t1 visits) in floating point, without
-    the block's number formats. A huge t1 leaves only the cost of the
-    regularized metric, so the cost of the cap can be told apart from it."""
+    """Sign decisions of the specified first stage (regularized sorted LDL, the
+    ML metric and a Schnorr-Euchner search stopped after t1 visits) in floating
+    point, without the block's number formats or its bounded child sets. A huge
+    t1 gives exhaustive ML, so the cost of the cap can be told apart."""
     points = dsd_cases.constellation(case.mod)
     labels = np.zeros((case.res, case.nt), dtype=np.int64)
     for g in range(case.h.shape[0]):
@@ -105,7 +108,7 @@ def detect(case, t1):
         inverse = np.linalg.inv(gram)
         for e in range(g * dsd_cases.GROUP_RES, (g + 1) * dsd_cases.GROUP_RES):
             centre = (inverse @ (np.conj(h.T) @ case.y[e]))[perm]
-            best, _ = stage1(points, centre, d, upper, t1)
+            best, _ = stage1(points, centre, d, upper, t1, sigma2)
             for k in range(case.nt):
                 labels[e, perm[k]] = best[k]
     return labels

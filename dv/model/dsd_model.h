@@ -49,6 +49,7 @@ struct Task {
   Cplx ybar[kMaxLayers];
   Cplx rbar[kNumRbar];
   int weight[kMaxLayers] = {};
+  int factor[kMaxLayers] = {};
   int t1 = 0;
   int b[kMaxLayers] = {};  // b[0] is b_1, the root level
   int cap = 0;
@@ -69,8 +70,21 @@ struct Result {
   int prunes = 0;
 };
 
+// One node visit: stage 1 or 2, the level, the point, its centre and both metrics
+struct NodeVisit {
+  int stage = 0;
+  int level = 0;
+  int index_re = 0;
+  int index_im = 0;
+  Cplx centre;
+  uint32_t parent = 0;
+  uint32_t metric = 0;
+};
+
 // What the search knows beyond the result record, for self-checks
 struct SearchTrace {
+  bool log_nodes = false;  // set by the caller to fill nodes
+  std::vector<NodeVisit> nodes;
   bool have_leaf = false;
   uint32_t d_ml = 0;
   int index_re[kMaxLayers] = {};
@@ -137,6 +151,7 @@ struct QrOut {
   int filt_exp[kMaxLayers] = {};
   Cplx rbar[kNumRbar];
   int weight[kMaxLayers] = {};
+  int factor[kMaxLayers] = {};
 };
 
 struct Rx {
@@ -153,6 +168,7 @@ int axis_bits_of_index(int mod, int index);
 int label_of_indices(int mod, int index_re, int index_im);
 void indices_of_label(int mod, int label, int& index_re, int& index_im);
 int rbar_index(int k, int j);
+int energy(int mod, int index);  // ε of one axis index, in 2^-6
 
 // Units
 Result engine(const Task& task, SearchTrace* trace = nullptr);

@@ -301,6 +301,7 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx) {
                 for (int k = 0; k < kMaxLayers; k++) {
                   task.level_mod[k] = k < cfg.nt ? cfg.mod[qr_out.perm[k]] : 0;
                   task.weight[k] = qr_out.weight[k];
+                  task.factor[k] = qr_out.factor[k];
                 }
                 for (int n = 0; n < kNumRbar; n++) task.rbar[n] = qr_out.rbar[n];
                 out = llr(engine(task), cfg.llr_scale);

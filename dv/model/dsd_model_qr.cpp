@@ -148,6 +148,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
   for (int l = 0; l < n; l++) in_set[l] = true;
   bool ill_hit = false;
   int64_t d[kMaxLayers] = {};
+  int64_t delta[kMaxLayers] = {};
   int64_t q[kMaxLayers] = {};
   int e_lvl[kMaxLayers] = {};
   Cplx ubar[kMaxLayers][kMaxLayers];
@@ -168,6 +169,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
     if (256 * g[p][p].re <= (256 + int64_t(ill)) * vhat[p]) ill_hit = true;
 
     d[k] = std::max<int64_t>(g[p][p].re, 1);
+    delta[k] = g[p][p].re - vhat[p];
     int64_t mant = 0;
     norm(d[k], mant, e_lvl[k]);
     q[k] = recip(mant);
@@ -203,6 +205,18 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
   int64_t q_sigma = recip(m_sigma);
   for (int k = 0; k < n; k++)
     out.weight[k] = int(std::min<int64_t>(rnd(d[k] * q_sigma, 54 + 2 * c + e_sigma - lg), 65535));
+
+  // Level factors
+  for (int k = 0; k < n; k++) {
+    if (delta[k] < 1) {
+      out.factor[k] = 65535;
+      continue;
+    }
+    int64_t m_delta = 0;
+    int e_delta = 0;
+    norm(delta[k], m_delta, e_delta);
+    out.factor[k] = int(std::min<int64_t>(rnd(d[k] * recip(m_delta), 20 + e_delta), 65535));
+  }
 
   // Filter
   Cplx e_row[kMaxLayers][kNumRx];

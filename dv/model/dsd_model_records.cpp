@@ -86,6 +86,7 @@ void visit_task(V& v, Task& t) {
   for (int k = kMaxLayers - 1; k >= 0; k--) visit_cplx(v, t.ybar[k]);
   for (int i = kNumRbar - 1; i >= 0; i--) visit_cplx(v, t.rbar[i]);
   for (int k = kMaxLayers - 1; k >= 0; k--) v.field(16, t.weight[k]);
+  for (int k = kMaxLayers - 1; k >= 0; k--) v.field(16, t.factor[k]);
   v.field(8, t.t1);
   for (int i = kMaxLayers - 1; i >= 0; i--) v.field(4, t.b[i]);
   v.field(9, t.cap);
@@ -168,6 +169,7 @@ void visit_qr_out(V& v, QrOut& o) {
   for (int k = kMaxLayers - 1; k >= 0; k--) v.field(6, o.filt_exp[k]);
   for (int i = kNumRbar - 1; i >= 0; i--) visit_cplx(v, o.rbar[i]);
   for (int k = kMaxLayers - 1; k >= 0; k--) v.field(16, o.weight[k]);
+  for (int k = kMaxLayers - 1; k >= 0; k--) v.field(16, o.factor[k]);
 }
 
 template <class V>

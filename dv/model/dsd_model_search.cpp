@@ -7,39 +7,63 @@ namespace dsd {
 namespace {
 
 constexpr int kAxisCandMax = 4;
+constexpr int64_t kOrderTermMax = (int64_t(1) << 22) - 1;
+constexpr int64_t kShiftedMax = (int64_t(1) << 19) - 1;
+
+// Energy term ε per modulation, indexed by |v| / 2, in 2^-6
+constexpr int kEnergy[4][8] = {
+    {0},
+    {51, 0},
+    {73, 61, 37, 0},
+    {84, 81, 75, 66, 54, 39, 21, 0},
+};
 
 int grid_value(int side, int index) { return 2 * index - side + 1; }
 
+int64_t clamp(int64_t v, int64_t lo, int64_t hi) { return std::min(std::max(v, lo), hi); }
+
 uint32_t axis_term(int64_t centre, int value) {
   int64_t e = centre - int64_t(value) * (1 << kCoordFrac);
-  return uint32_t((e * e) >> 14);
+  return uint32_t(std::min<int64_t>((e * e) >> 14, kDistanceMax));
+}
+
+uint32_t order_term(int64_t shifted, int value) {
+  int64_t e = shifted - int64_t(value) * (1 << kCoordFrac);
+  return uint32_t(std::min<int64_t>((e * e) >> 16, kOrderTermMax));
 }
 
 uint32_t distance(uint32_t term_re, uint32_t term_im) {
   return std::min<uint32_t>(term_re + term_im, kDistanceMax);
 }
 
-uint32_t child_metric(uint32_t parent, uint32_t dist, int weight) {
-  uint64_t inc = (uint64_t(dist) * uint64_t(weight)) >> 7;
+// Node metric of grid point (index_re, index_im) at centre c
+uint32_t child_metric(uint32_t parent, const Cplx& c, int mod, int index_re, int index_im, int weight) {
+  int side = mod_side(mod);
+  uint32_t dist = distance(axis_term(c.re, grid_value(side, index_re)), axis_term(c.im, grid_value(side, index_im)));
+  uint64_t inc = ((uint64_t(dist) * uint64_t(weight)) >> 7) + uint64_t(energy(mod, index_re) + energy(mod, index_im));
   return uint32_t(std::min<uint64_t>(uint64_t(parent) + inc, kMetricMax));
 }
 
-// Zigzag from the nearest index, the first min(L, 4) indices kept
+int64_t shifted_centre(int64_t centre, int factor) {
+  return clamp((centre * int64_t(factor)) >> 11, -kShiftedMax - 1, kShiftedMax);
+}
+
+// Zigzag from the nearest index to the shifted centre, the first min(L, 4) indices kept
 struct AxisSet {
   int count = 0;
   int index[kAxisCandMax] = {};
   uint32_t term[kAxisCandMax] = {};
 };
 
-AxisSet axis_set(int64_t centre, int side) {
+AxisSet axis_set(int64_t shifted, int side) {
   AxisSet set;
   int wanted = std::min(side, kAxisCandMax);
-  int a0 = int((centre + int64_t(side) * 1024) >> 11);
-  bool up_first = centre >= int64_t(grid_value(side, a0)) * 1024;
+  int a0 = int(clamp((shifted + int64_t(side) * 1024) >> 11, 0, side - 1));
+  bool up_first = shifted >= int64_t(grid_value(side, a0)) * 1024;
   auto add = [&](int a) {
     if (a < 0 || a >= side || set.count >= wanted) return;
     set.index[set.count] = a;
-    set.term[set.count] = axis_term(centre, grid_value(side, a));
+    set.term[set.count] = order_term(shifted, grid_value(side, a));
     set.count++;
   };
   add(a0);
@@ -50,45 +74,40 @@ AxisSet axis_set(int64_t centre, int side) {
   return set;
 }
 
-// Exact distance order over the K x K cells, one pointer per row
+// Exact order by D' over the K x K cells, one pointer per row
 struct Level {
-  int side = 2;
   Cplx centre;
   AxisSet re;
   AxisSet im;
   int next[kAxisCandMax] = {};
 
-  void enter(const Cplx& c, int level_side) {
-    side = level_side;
+  void enter(const Cplx& c, int mod, int factor) {
     centre = c;
-    re = axis_set(c.re, side);
-    im = axis_set(c.im, side);
+    re = axis_set(shifted_centre(c.re, factor), mod_side(mod));
+    im = axis_set(shifted_centre(c.im, factor), mod_side(mod));
     std::fill(next, next + kAxisCandMax, 0);
   }
 
-  bool take(int& index_re, int& index_im, uint32_t& dist) {
+  bool take(int& index_re, int& index_im) {
     int k = re.count;
     int best = -1;
-    uint32_t best_dist = 0;
+    uint32_t best_order = 0;
     for (int i = 0; i < k; i++) {
       bool eligible = next[i] < k && (i == 0 || next[i - 1] > next[i]);
       if (!eligible) continue;
-      uint32_t d = distance(re.term[i], im.term[next[i]]);
-      if (best < 0 || d < best_dist) {
+      uint32_t d = re.term[i] + im.term[next[i]];
+      if (best < 0 || d < best_order) {
         best = i;
-        best_dist = d;
+        best_order = d;
       }
     }
     if (best < 0) return false;
     index_re = re.index[best];
     index_im = im.index[next[best]];
-    dist = best_dist;
     next[best]++;
     return true;
   }
 };
-
-int64_t clamp(int64_t v, int64_t lo, int64_t hi) { return std::min(std::max(v, lo), hi); }
 
 // Centre of level k below the path held in index_re/index_im for levels above k
 Cplx centre_of(const Task& task, int k, const int* index_re, const int* index_im) {
@@ -102,14 +121,26 @@ Cplx centre_of(const Task& task, int k, const int* index_re, const int* index_im
     acc_re -= r.re * xr - r.im * xi;
     acc_im -= r.re * xi + r.im * xr;
   }
-  int64_t side = mod_side(task.level_mod[k]);
+  int64_t reach = (mod_side(task.level_mod[k]) + 8) * 1024;
   Cplx c;
-  c.re = clamp(acc_re, -side * 1024, side * 1024 - 1);
-  c.im = clamp(acc_im, -side * 1024, side * 1024 - 1);
+  c.re = clamp(acc_re, -reach, reach - 1);
+  c.im = clamp(acc_im, -reach, reach - 1);
   return c;
 }
 
+void log_visit(SearchTrace& tr, int stage, int k, int index_re, int index_im, const Cplx& c, uint32_t parent,
+               uint32_t metric) {
+  if (!tr.log_nodes) return;
+  tr.nodes.push_back(NodeVisit{stage, k, index_re, index_im, c, parent, metric});
+}
+
 }  // namespace
+
+int energy(int mod, int index) {
+  int side = mod_side(mod);
+  int value = grid_value(side, index);
+  return kEnergy[mod & 3][(value < 0 ? -value : value) / 2];
+}
 
 Result engine(const Task& task, SearchTrace* trace) {
   Result result;
@@ -120,7 +151,9 @@ Result engine(const Task& task, SearchTrace* trace) {
 
   SearchTrace local;
   SearchTrace& tr = trace ? *trace : local;
+  bool log_nodes = tr.log_nodes;
   tr = SearchTrace();
+  tr.log_nodes = log_nodes;
 
   const int nt = task.nt;
   if (nt < 1 || nt > kMaxLayers) return result;
@@ -137,12 +170,11 @@ Result engine(const Task& task, SearchTrace* trace) {
   uint32_t radius = 0;
 
   int k = nt - 1;
-  levels[k].enter(centre_of(task, k, path_re, path_im), mod_side(task.level_mod[k]));
+  levels[k].enter(centre_of(task, k, path_re, path_im), task.level_mod[k], task.factor[k]);
   while (visits < limit) {
     int ir = 0;
     int ii = 0;
-    uint32_t dist = 0;
-    if (!levels[k].take(ir, ii, dist)) {
+    if (!levels[k].take(ir, ii)) {
       if (k == nt - 1) {
         stopped = true;
         break;
@@ -151,7 +183,8 @@ Result engine(const Task& task, SearchTrace* trace) {
       continue;
     }
     visits++;
-    uint32_t m = child_metric(pm[k + 1], dist, task.weight[k]);
+    uint32_t m = child_metric(pm[k + 1], levels[k].centre, task.level_mod[k], ir, ii, task.weight[k]);
+    log_visit(tr, 1, k, ir, ii, levels[k].centre, pm[k + 1], m);
     if (have_leaf && m >= radius) {
       if (k == nt - 1) {
         stopped = true;
@@ -184,7 +217,7 @@ Result engine(const Task& task, SearchTrace* trace) {
     path_im[k] = ii;
     pm[k] = m;
     k--;
-    levels[k].enter(centre_of(task, k, path_re, path_im), mod_side(task.level_mod[k]));
+    levels[k].enter(centre_of(task, k, path_re, path_im), task.level_mod[k], task.factor[k]);
   }
   result.s1_cap_hit = !stopped;
   tr.have_leaf = have_leaf;
@@ -214,6 +247,8 @@ Result engine(const Task& task, SearchTrace* trace) {
     int side = mod_side(mod);
     int q_count = mod_bits(mod);
     const Cplx& c_hat = tr.centre[lk];
+    int64_t shifted_re = shifted_centre(c_hat.re, task.factor[lk]);
+    int64_t shifted_im = shifted_centre(c_hat.im, task.factor[lk]);
 
     // Ranking
     struct Candidate {
@@ -228,8 +263,7 @@ Result engine(const Task& task, SearchTrace* trace) {
       int ir = 0;
       int ii = 0;
       indices_of_label(mod, flipped, ir, ii);
-      uint32_t score = distance(axis_term(c_hat.re, grid_value(side, ir)),
-                                axis_term(c_hat.im, grid_value(side, ii)));
+      uint32_t score = order_term(shifted_re, grid_value(side, ir)) + order_term(shifted_im, grid_value(side, ii));
       cands[q] = Candidate{score, q, ir, ii};
     }
     for (int a = 1; a < q_count; a++) {
@@ -253,7 +287,8 @@ Result engine(const Task& task, SearchTrace* trace) {
       }
       visits++;
       tr.counter_paths++;
-      uint32_t m = child_metric(tr.metric[lk + 1], cands[n].score, task.weight[lk]);
+      uint32_t m = child_metric(tr.metric[lk + 1], c_hat, mod, cands[n].index_re, cands[n].index_im, task.weight[lk]);
+      log_visit(tr, 2, lk, cands[n].index_re, cands[n].index_im, c_hat, tr.metric[lk + 1], m);
       if (m >= thr) {
         result.prunes++;
         continue;
@@ -271,15 +306,17 @@ Result engine(const Task& task, SearchTrace* trace) {
       for (int j = lk - 1; j >= 0; j--) {
         Cplx c = centre_of(task, j, cp_re, cp_im);
         int side_j = mod_side(task.level_mod[j]);
-        AxisSet re = axis_set(c.re, side_j);
-        AxisSet im = axis_set(c.im, side_j);
+        AxisSet re = axis_set(shifted_centre(c.re, task.factor[j]), side_j);
+        AxisSet im = axis_set(shifted_centre(c.im, task.factor[j]), side_j);
         if (visits >= task.cap) {
           result.s2_cap_hit = true;
           budget_out = true;
           break;
         }
         visits++;
-        m = child_metric(m, distance(re.term[0], im.term[0]), task.weight[j]);
+        uint32_t parent = m;
+        m = child_metric(parent, c, task.level_mod[j], re.index[0], im.index[0], task.weight[j]);
+        log_visit(tr, 2, j, re.index[0], im.index[0], c, parent, m);
         if (m >= thr) {
           result.prunes++;
           abandoned = true;

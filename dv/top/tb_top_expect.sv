@@ -89,6 +89,7 @@ package tb_top_expect_pkg;
             task_in.level_mod[k] = cfg.mod[qr_out.perm[k]];
             task_in.ybar[k] = ybar[32*k+:32];
             task_in.weight[k] = qr_out.weight[k];
+            task_in.factor[k] = qr_out.factor[k];
           end
           task_in.rbar = qr_out.rbar;
           task_in.t1 = cfg.t1;

@@ -8,13 +8,19 @@ mkdir -p "$build"
 cd "$root"
 
 g++ -std=c++17 -O2 -Wall -Wextra -Werror -o "$build/test_model" \
-  dv/model/test/test_model.cpp dv/model/test/test_job.cpp \
+  dv/model/test/test_model.cpp dv/model/test/test_search.cpp dv/model/test/test_job.cpp \
   dv/model/dsd_model_constellation.cpp dv/model/dsd_model_records.cpp \
   dv/model/dsd_model_search.cpp dv/model/dsd_model_qr.cpp dv/model/dsd_model_rotate.cpp \
   dv/model/dsd_model_job.cpp
 
 # The DPI layer has no main, so it is only compiled
 g++ -std=c++17 -O2 -Wall -Wextra -Werror -c -o "$build/dsd_model_dpi.o" dv/model/dsd_model_dpi.cpp
+
+# Sign BER of a target case folder, run by hand (see dv/model/README.rst)
+g++ -std=c++17 -O2 -Wall -Wextra -Werror -o "$build/ber_case" dv/model/test/ber_case.cpp \
+  dv/model/dsd_model_constellation.cpp dv/model/dsd_model_records.cpp \
+  dv/model/dsd_model_search.cpp dv/model/dsd_model_qr.cpp dv/model/dsd_model_rotate.cpp \
+  dv/model/dsd_model_job.cpp
 
 status=0
 "$build/test_model" "$@" > "$build/selftest.log" || status=$?

@@ -28,6 +28,7 @@ module tb_dsd_model;
     task_in.ybar[0].re = 16'sd512;
     task_in.ybar[0].im = -16'sd256;
     task_in.weight[0] = 16'd128;
+    task_in.factor[0] = 16'd2048;
     task_in.t1 = 8'd1;
     task_in.b[0] = 4'd2;
     task_in.cap = 9'd3;
@@ -71,6 +72,8 @@ module tb_dsd_model;
     task_in.rbar[rbar_index(0, 1)] = '{im: 16'sd0, re: 16'sd2048};
     task_in.weight[0] = 16'd128;
     task_in.weight[1] = 16'd128;
+    task_in.factor[0] = 16'd2048;
+    task_in.factor[1] = 16'd2048;
     task_in.t1 = 8'd20;
     task_in.b[0] = 4'd2;
     task_in.b[1] = 4'd2;
@@ -80,6 +83,34 @@ module tb_dsd_model;
     expect_equal(result.label[1], 0, "root label");
     expect_equal(result.label[0], 1, "leaf label through R-bar");
     expect_equal(result.nt, 2, "two-level nt");
+  endtask
+
+  // One 16-QAM level at c = (1.9, 1), w = 0.5: the inner point is nearer, but with the
+  // energy term and the shifted centre c' = 1.25c the outer point (3, 1) wins
+  task automatic check_engine_energy();
+    task_t   task_in;
+    result_t result;
+
+    task_in = '0;
+    task_in.nt = 3'd1;
+    task_in.level_mod[0] = MOD_16QAM;
+    task_in.ybar[0] = '{im: 16'sd1024, re: 16'sd1946};
+    task_in.weight[0] = 16'd64;
+    task_in.factor[0] = 16'd2560;
+    task_in.t1 = 8'd20;
+    task_in.b[0] = 4'd4;
+    task_in.cap = 9'd24;
+    task_in.lmax = 16'd1280;
+    dsd_model_engine(task_in, result);
+    // (3, 1) is b0 b1 b2 b3 = 0 0 1 0
+    expect_equal(result.label[0], 4, "outer 16-QAM point");
+
+    // Without the factor the order is taken around (0, 0), so the first leaf is (1, 1)
+    task_in.factor[0] = 16'd0;
+    task_in.t1 = 8'd1;
+    task_in.cap = 9'd5;
+    dsd_model_engine(task_in, result);
+    expect_equal(result.label[0], 0, "first child around a zero shifted centre");
   endtask
 
   // Filter of level k picks antenna k at 2^k with a shift of k
@@ -139,6 +170,9 @@ module tb_dsd_model;
     expect_equal(qr_out.weight[0], 64057, "QR weight");
     expect_equal(qr_out.filt[0][0].re, 11851, "QR filter");
     expect_equal(qr_out.filt_exp[0], 13, "QR filter shift");
+    // 2048 d / (d - v̂) with d = 1024986258 and v̂ = 1024000, rounded
+    expect_equal(qr_out.factor[0], 2050, "QR level factor");
+    expect_equal(qr_out.factor[1], 0, "QR level factor of an unused level");
 
     rx = '0;
     rx.y[0].re = 16'sd707;
@@ -246,6 +280,7 @@ module tb_dsd_model;
     end
     check_engine_and_llr();
     check_engine_triangle();
+    check_engine_energy();
     check_rotate();
     check_qr();
     check_jobs();

@@ -67,138 +67,10 @@ void test_labels() {
   check(2 * ir - 3 == -3 && 2 * ii - 3 == 1, "16-QAM example 1010");
 }
 
-// Reference K x K set: the K nearest indices per axis, a tie going to the higher index
-std::vector<int> reference_axis_set(int64_t c, int side) {
-  std::vector<int> idx;
-  for (int a = 0; a < side; a++) idx.push_back(a);
-  auto err = [&](int a) { return std::llabs(c - int64_t(2 * a - side + 1) * 1024); };
-  std::stable_sort(idx.begin(), idx.end(), [&](int a, int b) {
-    if (err(a) != err(b)) return err(a) < err(b);
-    return a > b;
-  });
-  idx.resize(size_t(std::min(side, 4)));
-  return idx;
-}
-
-struct RefSearch {
-  const Task& task;
-  uint32_t best = 0;
-  bool have = false;
-  long leaves = 0;
-
-  int64_t clampv(int64_t v, int64_t lo, int64_t hi) { return v < lo ? lo : (v > hi ? hi : v); }
-
-  void descend(int k, std::vector<int>& xr, std::vector<int>& xi, uint32_t pm) {
-    int side = mod_side(task.level_mod[k]);
-    int64_t cr = task.ybar[k].re;
-    int64_t ci = task.ybar[k].im;
-    for (int j = k + 1; j < task.nt; j++) {
-      const Cplx& r = task.rbar[rbar_index(k, j)];
-      cr -= r.re * xr[size_t(j)] - r.im * xi[size_t(j)];
-      ci -= r.re * xi[size_t(j)] + r.im * xr[size_t(j)];
-    }
-    cr = clampv(cr, -int64_t(side) * 1024, int64_t(side) * 1024 - 1);
-    ci = clampv(ci, -int64_t(side) * 1024, int64_t(side) * 1024 - 1);
-    for (int a : reference_axis_set(cr, side)) {
-      for (int b : reference_axis_set(ci, side)) {
-        int vr = 2 * a - side + 1;
-        int vi = 2 * b - side + 1;
-        int64_t er = cr - int64_t(vr) * 1024;
-        int64_t ei = ci - int64_t(vi) * 1024;
-        uint64_t d = uint64_t(er * er / 16384) + uint64_t(ei * ei / 16384);
-        if (d > 65535) d = 65535;
-        uint64_t m = pm + ((d * uint64_t(task.weight[k])) >> 7);
-        if (m > kMetricMax) m = kMetricMax;
-        xr[size_t(k)] = vr;
-        xi[size_t(k)] = vi;
-        if (k == 0) {
-          leaves++;
-          if (!have || m < best) best = uint32_t(m);
-          have = true;
-        } else {
-          descend(k - 1, xr, xi, uint32_t(m));
-        }
-      }
-    }
-  }
-};
-
-// Leaf metric of a given path, recomputed from the node metric rules
-uint32_t path_metric(const Task& task, const SearchTrace& tr) {
-  uint64_t pm = 0;
-  for (int k = task.nt - 1; k >= 0; k--) {
-    int side = mod_side(task.level_mod[k]);
-    int64_t cr = task.ybar[k].re;
-    int64_t ci = task.ybar[k].im;
-    for (int j = k + 1; j < task.nt; j++) {
-      int sj = mod_side(task.level_mod[j]);
-      int64_t xr = 2 * tr.index_re[j] - sj + 1;
-      int64_t xi = 2 * tr.index_im[j] - sj + 1;
-      const Cplx& r = task.rbar[rbar_index(k, j)];
-      cr -= r.re * xr - r.im * xi;
-      ci -= r.re * xi + r.im * xr;
-    }
-    cr = std::max<int64_t>(std::min<int64_t>(cr, side * 1024 - 1), -side * 1024);
-    ci = std::max<int64_t>(std::min<int64_t>(ci, side * 1024 - 1), -side * 1024);
-    int64_t er = cr - int64_t(2 * tr.index_re[k] - side + 1) * 1024;
-    int64_t ei = ci - int64_t(2 * tr.index_im[k] - side + 1) * 1024;
-    uint64_t d = uint64_t(er * er / 16384) + uint64_t(ei * ei / 16384);
-    if (d > 65535) d = 65535;
-    pm += (d * uint64_t(task.weight[k])) >> 7;
-    if (pm > kMetricMax) pm = kMetricMax;
-  }
-  return uint32_t(pm);
-}
-
-Task random_task(std::mt19937& rng, int nt, int mod_max, int weight_max) {
-  Task t;
-  t.tag = int(rng() & 0xFF);
-  t.slot = int(rng() & 1);
-  t.nt = nt;
-  for (int k = 0; k < kMaxLayers; k++) {
-    t.level_mod[k] = int(rng() % unsigned(mod_max + 1));
-    int side = mod_side(t.level_mod[k]);
-    // mostly near the grid, sometimes far outside it
-    int spread = (rng() % 8 == 0) ? 32767 : side * 1024 + 2048;
-    t.ybar[k].re = int(rng() % unsigned(2 * spread + 1)) - spread;
-    t.ybar[k].im = int(rng() % unsigned(2 * spread + 1)) - spread;
-    t.weight[k] = int(rng() % unsigned(weight_max + 1));
-  }
-  for (int i = 0; i < kNumRbar; i++) {
-    t.rbar[i].re = int(rng() % 4097) - 2048;
-    t.rbar[i].im = int(rng() % 4097) - 2048;
-  }
-  return t;
-}
-
 int t2_of(const Task& t) {
   int sum = 0;
   for (int i = 1; i <= t.nt; i++) sum += t.b[i - 1] * (t.nt + 1 - i);
   return sum;
-}
-
-void test_stage1_exhaustive(std::mt19937& rng) {
-  for (int n = 0; n < 1500; n++) {
-    int nt = 1 + int(rng() % 4);
-    int mod_max = nt >= 3 ? 1 : 3;
-    Task t = random_task(rng, nt, mod_max, 600);
-    t.t1 = 1000000;
-    for (int i = 0; i < kMaxLayers; i++) t.b[i] = 1 + int(rng() % 8);
-    t.cap = 2000000;
-    t.lmax = 1 + int(rng() % 65535);
-    SearchTrace tr;
-    Result r = engine(t, &tr);
-    RefSearch ref{t};
-    std::vector<int> xr(4, 0);
-    std::vector<int> xi(4, 0);
-    ref.descend(nt - 1, xr, xi, 0);
-    std::string id = "case " + std::to_string(n);
-    check(tr.have_leaf && !r.s1_cap_hit, id + ": unlimited stage 1 should end by itself");
-    check(tr.d_ml == ref.best, id + ": stage 1 minimum " + std::to_string(tr.d_ml) + " against exhaustive " +
-                                   std::to_string(ref.best));
-    check(path_metric(t, tr) == tr.d_ml, id + ": best path metric does not recompute");
-    check(tr.s1_visits <= ref.leaves * nt, id + ": stage 1 visited more than the tree");
-  }
 }
 
 void test_first_descent(std::mt19937& rng) {
@@ -214,11 +86,17 @@ void test_first_descent(std::mt19937& rng) {
     // The first descent takes the nearest cell at every level
     std::string id = "SIC case " + std::to_string(n);
     check(tr.s1_visits == nt && tr.have_leaf, id + ": T1 = NT must reach exactly one leaf");
-    check(path_metric(t, tr) == tr.d_ml, id + ": SIC path metric");
+    check(ref_path_metric(t, tr.index_re, tr.index_im) == tr.d_ml, id + ": SIC path metric");
+    int vr[kMaxLayers] = {};
+    int vi[kMaxLayers] = {};
     for (int k = nt - 1; k >= 0; k--) {
-      std::vector<int> set_re = reference_axis_set(tr.centre[k].re, mod_side(t.level_mod[k]));
-      std::vector<int> set_im = reference_axis_set(tr.centre[k].im, mod_side(t.level_mod[k]));
-      check(tr.index_re[k] == set_re[0] && tr.index_im[k] == set_im[0], id + ": SIC point not nearest");
+      int side = mod_side(t.level_mod[k]);
+      Cplx c = ref_centre(t, k, vr, vi);
+      std::vector<int> set_re = ref_axis_set(ref_shifted(c.re, t.factor[k]), side);
+      std::vector<int> set_im = ref_axis_set(ref_shifted(c.im, t.factor[k]), side);
+      check(tr.index_re[k] == set_re[0] && tr.index_im[k] == set_im[0], id + ": SIC point not nearest to c'");
+      vr[k] = 2 * tr.index_re[k] - side + 1;
+      vi[k] = 2 * tr.index_im[k] - side + 1;
     }
     check(r.s1_cap_hit == (nt > 1), id + ": cap flag on the first descent");
     check(r.visits <= t.cap, id + ": visits above cap");
@@ -269,6 +147,7 @@ void test_worked_example() {
   t.ybar[0].re = 512;
   t.ybar[0].im = -256;
   t.weight[0] = 128;
+  t.factor[0] = 2048;
   t.t1 = 1;
   t.b[0] = 2;
   t.cap = 3;
@@ -329,32 +208,54 @@ void test_llr(std::mt19937& rng) {
 }
 
 void test_records(std::mt19937& rng) {
-  check(task_bits() == 453, "task_t width");
+  check(task_bits() == 517, "task_t width");
   check(result_bits() == 585, "result_t width");
   check(llr_out_bits() == 265, "llr_out_t width");
+  check(qr_out_bits() == 887, "qr_out_t width");
   check(rx_bits() == 129, "rx_t width");
+  const int task_words = (task_bits() + 31) / 32;
   for (int n = 0; n < 200; n++) {
-    std::vector<uint32_t> words(16);
+    std::vector<uint32_t> words(static_cast<size_t>(task_words));
     for (auto& w : words) w = rng();
-    words[14] &= (1u << (453 - 448)) - 1;
-    words.resize(15);
+    words.back() &= ~0u >> (task_words * 32 - task_bits());
     Task t = unpack_task(words.data());
-    std::vector<uint32_t> again(15, 0);
+    std::vector<uint32_t> again(static_cast<size_t>(task_words), 0);
     pack_task(t, again.data());
     check(again == words, "task_t round trip");
   }
-  // The tag is the top byte and Lmax the bottom 16 bits
-  std::vector<uint32_t> words(15, 0);
-  words[0] = 0xBEEF;
-  for (int i = 0; i < 8; i++) {
-    int bit = 445 + i;
-    if ((0xA5 >> i) & 1) words[size_t(bit >> 5)] |= 1u << (bit & 31);
+  const int qr_words = (qr_out_bits() + 31) / 32;
+  for (int n = 0; n < 200; n++) {
+    std::vector<uint32_t> words(static_cast<size_t>(qr_words));
+    for (auto& w : words) w = rng();
+    words.back() &= ~0u >> (qr_words * 32 - qr_out_bits());
+    QrOut o = unpack_qr_out(words.data());
+    std::vector<uint32_t> again(static_cast<size_t>(qr_words), 0);
+    pack_qr_out(o, again.data());
+    check(again == words, "qr_out_t round trip");
   }
+
+  // Fields at their package positions: the tag on top, then Lmax, cap, b and t1 from the
+  // bottom of task_t with factor[0] above them; factor[0] and weight[0] at the bottom of qr_out_t
+  auto put = [](std::vector<uint32_t>& w, int lsb, int width, uint32_t value) {
+    for (int i = 0; i < width; i++)
+      if ((value >> i) & 1) w[size_t((lsb + i) >> 5)] |= 1u << ((lsb + i) & 31);
+  };
+  std::vector<uint32_t> words(static_cast<size_t>(task_words), 0);
+  put(words, 0, 16, 0xBEEF);
+  put(words, 16 + 9 + 16 + 8, 16, 0x1234);
+  put(words, 16 + 9 + 16 + 8 + 64, 16, 0x0777);
+  put(words, task_bits() - 8, 8, 0xA5);
   Task t = unpack_task(words.data());
   check(t.lmax == 0xBEEF, "Lmax at the bottom of task_t");
+  check(t.factor[0] == 0x1234 && t.factor[1] == 0 && t.factor[3] == 0, "factor[0] above t1 in task_t");
+  check(t.weight[0] == 0x0777, "weight[0] above factor in task_t");
   check(t.tag == 0xA5, "tag at the top of task_t");
+  std::vector<uint32_t> qwords(static_cast<size_t>(qr_words), 0);
+  put(qwords, 0, 16, 0x4321);
+  put(qwords, 64, 16, 0x0555);
+  QrOut o = unpack_qr_out(qwords.data());
+  check(o.factor[0] == 0x4321 && o.weight[0] == 0x0555 && o.factor[1] == 0, "factor and weight in qr_out_t");
 }
-
 
 // Second implementation of the search, recursive and with explicit sorted child lists
 struct AltSearch {
@@ -377,14 +278,14 @@ struct AltSearch {
 
   explicit AltSearch(const Task& task) : t(task) {}
 
-  static uint32_t term(int64_t c, int v) {
-    int64_t e = c - int64_t(v) * 1024;
-    return uint32_t(e * e / 16384);
-  }
-  static uint32_t dist(uint32_t a, uint32_t b) { return a + b > 65535 ? 65535 : a + b; }
-  uint32_t add(uint32_t parent, uint32_t d, int k) const {
-    uint64_t m = uint64_t(parent) + ((uint64_t(d) * uint64_t(t.weight[k])) >> 7);
-    return m > kMetricMax ? kMetricMax : uint32_t(m);
+  uint32_t add(uint32_t parent, int64_t cr, int64_t ci, int k, int index_re, int index_im) const {
+    int mod = t.level_mod[k];
+    int side = mod_side(mod);
+    Cplx c;
+    c.re = cr;
+    c.im = ci;
+    int64_t m = int64_t(parent) + ref_increment(c, mod, 2 * index_re - side + 1, 2 * index_im - side + 1, t.weight[k]);
+    return m > int64_t(kMetricMax) ? kMetricMax : uint32_t(m);
   }
 
   void centre(int k, const int* xr, const int* xi, int64_t& cr, int64_t& ci) const {
@@ -399,8 +300,8 @@ struct AltSearch {
       cr -= r.re * vr - r.im * vi;
       ci -= r.re * vi + r.im * vr;
     }
-    cr = std::max<int64_t>(std::min<int64_t>(cr, side * 1024 - 1), -side * 1024);
-    ci = std::max<int64_t>(std::min<int64_t>(ci, side * 1024 - 1), -side * 1024);
+    cr = std::max<int64_t>(std::min<int64_t>(cr, (side + 8) * 1024 - 1), -(side + 8) * 1024);
+    ci = std::max<int64_t>(std::min<int64_t>(ci, (side + 8) * 1024 - 1), -(side + 8) * 1024);
   }
 
   // false ends the whole stage
@@ -411,8 +312,10 @@ struct AltSearch {
     centre(k, path_re, path_im, cr, ci);
     cur_cr[k] = cr;
     cur_ci[k] = ci;
-    std::vector<int> sr = reference_axis_set(cr, side);
-    std::vector<int> si = reference_axis_set(ci, side);
+    int64_t shifted_re = ref_shifted(cr, t.factor[k]);
+    int64_t shifted_im = ref_shifted(ci, t.factor[k]);
+    std::vector<int> sr = ref_axis_set(shifted_re, side);
+    std::vector<int> si = ref_axis_set(shifted_im, side);
     struct Cell {
       uint32_t d;
       int i;
@@ -421,7 +324,9 @@ struct AltSearch {
     std::vector<Cell> cells;
     for (int i = 0; i < int(sr.size()); i++)
       for (int j = 0; j < int(si.size()); j++)
-        cells.push_back(Cell{dist(term(cr, 2 * sr[size_t(i)] - side + 1), term(ci, 2 * si[size_t(j)] - side + 1)), i, j});
+        cells.push_back(Cell{ref_order_term(shifted_re, 2 * sr[size_t(i)] - side + 1) +
+                                 ref_order_term(shifted_im, 2 * si[size_t(j)] - side + 1),
+                             i, j});
     std::sort(cells.begin(), cells.end(), [](const Cell& a, const Cell& b) {
       if (a.d != b.d) return a.d < b.d;
       if (a.i != b.i) return a.i < b.i;
@@ -436,7 +341,7 @@ struct AltSearch {
       if (next == cells.size()) return k != t.nt - 1;
       const Cell& c = cells[next++];
       visits++;
-      uint32_t m = add(pm[k + 1], c.d, k);
+      uint32_t m = add(pm[k + 1], cr, ci, k, sr[size_t(c.i)], si[size_t(c.j)]);
       if (have && m >= radius) return k != t.nt - 1;
       path_re[k] = sr[size_t(c.i)];
       path_im[k] = si[size_t(c.j)];
@@ -484,7 +389,9 @@ struct AltSearch {
         int ir = 0;
         int ii = 0;
         indices_of_label(mod, labels[k] ^ (1 << q), ir, ii);
-        ranked.push_back({dist(term(best_cr[k], 2 * ir - side + 1), term(best_ci[k], 2 * ii - side + 1)), q});
+        ranked.push_back({ref_order_term(ref_shifted(best_cr[k], t.factor[k]), 2 * ir - side + 1) +
+                              ref_order_term(ref_shifted(best_ci[k], t.factor[k]), 2 * ii - side + 1),
+                          q});
       }
       std::sort(ranked.begin(), ranked.end());
       ranked.resize(size_t(std::min<int>(t.b[i - 1], int(ranked.size()))));
@@ -502,17 +409,15 @@ struct AltSearch {
             goto done;
           }
           visits++;
-          uint32_t d = cand.first;
+          int64_t cr = best_cr[k];
+          int64_t ci = best_ci[k];
           if (j < k) {
-            int64_t cr = 0;
-            int64_t ci = 0;
             centre(j, xr, xi, cr, ci);
             int sj = mod_side(t.level_mod[j]);
-            xr[j] = reference_axis_set(cr, sj)[0];
-            xi[j] = reference_axis_set(ci, sj)[0];
-            d = dist(term(cr, 2 * xr[j] - sj + 1), term(ci, 2 * xi[j] - sj + 1));
+            xr[j] = ref_axis_set(ref_shifted(cr, t.factor[j]), sj)[0];
+            xi[j] = ref_axis_set(ref_shifted(ci, t.factor[j]), sj)[0];
           }
-          m = add(m, d, j);
+          m = add(m, cr, ci, j, xr[j], xi[j]);
           if (m >= thr) {
             r.prunes++;
             ok = false;
@@ -566,6 +471,7 @@ void test_against_second_search(std::mt19937& rng) {
         t.ybar[k].re = (int(rng() % unsigned(4 * side + 5)) - 2 * side - 2) * 512;
         t.ybar[k].im = (int(rng() % unsigned(4 * side + 5)) - 2 * side - 2) * 512;
         t.weight[k] = 64 * int(rng() % 5);
+        t.factor[k] = 1024 * int(1 + rng() % 6);
       }
       for (int i = 0; i < kNumRbar; i++) {
         t.rbar[i].re = (int(rng() % 5) - 2) * 512;
@@ -601,6 +507,10 @@ void test_qr_example() {
   QrOut o = qr(g, cfg, 16);
   check(o.erase == 0 && o.perm[0] == 0, "QR example flags");
   check(o.weight[0] == 64057, "QR example weight " + std::to_string(o.weight[0]));
+  // factor = d / (d - v̂) with d = 1024986258 and v̂ = 1024000 from the example
+  double factor = 2048.0 * 1024986258.0 / (1024986258.0 - 1024000.0);
+  check(std::fabs(o.factor[0] - factor) <= 1, "QR example factor " + std::to_string(o.factor[0]) + " against " +
+                                                  std::to_string(factor));
   check(o.filt[0][0].re == 11851 && o.filt[0][0].im == 0 && o.filt_exp[0] == 13,
         "QR example filter " + std::to_string(o.filt[0][0].re) + " >> " + std::to_string(o.filt_exp[0]));
   bool rest_zero = true;
@@ -610,7 +520,7 @@ void test_qr_example() {
   for (int i = 0; i < kNumRbar; i++)
     if (o.rbar[i].re || o.rbar[i].im) rest_zero = false;
   for (int k = 1; k < kMaxLayers; k++)
-    if (o.weight[k] || o.filt_exp[k] || o.perm[k]) rest_zero = false;
+    if (o.weight[k] || o.factor[k] || o.filt_exp[k] || o.perm[k]) rest_zero = false;
   check(rest_zero, "QR example unused outputs are 0");
   check(o.slot == 1 && o.last && o.symbol == 3 && o.prb == 200 && o.sub == 2, "QR copies metadata");
   Rx rx;
@@ -623,11 +533,12 @@ void test_qr_example() {
   // Erased and zero-noise groups pass with everything else 0
   g.erase = 1 << kEraseSaturated;
   o = qr(g, cfg, 16);
-  check(o.erase == g.erase && o.weight[0] == 0 && o.filt[0][0].re == 0 && o.filt_exp[0] == 0, "QR of an erased group");
+  check(o.erase == g.erase && o.weight[0] == 0 && o.factor[0] == 0 && o.filt[0][0].re == 0 && o.filt_exp[0] == 0,
+        "QR of an erased group");
   g.erase = 0;
   g.sigma2 = 0;
   o = qr(g, cfg, 16);
-  check(o.erase == 0 && o.weight[0] == 0 && o.filt[0][0].re == 0, "QR of a zero-noise group");
+  check(o.erase == 0 && o.weight[0] == 0 && o.factor[0] == 0 && o.filt[0][0].re == 0, "QR of a zero-noise group");
 
   // An all-zero column is ill-conditioned at any noise level and any ILL
   cfg.nt = 2;
@@ -639,6 +550,11 @@ void test_qr_example() {
       for (int r = 0; r < kNumRx; r++) z.h[r][0].re = 3000 - 1000 * r;
       o = qr(z, cfg, ill);
       check((o.erase >> kEraseIllCond) & 1, "all-zero column not flagged at sigma^2 " + std::to_string(sigma2));
+      // The zero column keeps g = v̂, so its level has δ = 0 and the largest factor
+      bool zero_level = false;
+      for (int k = 0; k < 2; k++)
+        if (o.perm[k] == 1) zero_level = o.factor[k] == 65535;
+      check(zero_level, "all-zero column's factor is not 65535 at sigma^2 " + std::to_string(sigma2));
     }
   }
 }
@@ -673,7 +589,9 @@ void test_qr_extremes(std::mt19937& rng) {
     bool sane = true;
     for (int k = 0; k < kMaxLayers; k++) {
       sane &= o.weight[k] >= 0 && o.weight[k] <= 65535 && o.filt_exp[k] >= 0 && o.filt_exp[k] <= 63;
-      if (k >= cfg.nt) sane &= o.weight[k] == 0 && o.filt_exp[k] == 0 && o.perm[k] == 0;
+      sane &= o.factor[k] >= 0 && o.factor[k] <= 65535;
+      if (k < cfg.nt && o.erase == 0) sane &= o.factor[k] >= 2048;
+      if (k >= cfg.nt) sane &= o.weight[k] == 0 && o.factor[k] == 0 && o.filt_exp[k] == 0 && o.perm[k] == 0;
       for (int r = 0; r < kNumRx; r++)
         sane &= o.filt[k][r].re >= -32768 && o.filt[k][r].re <= 32767 && o.filt[k][r].im >= -32768 &&
                 o.filt[k][r].im <= 32767;
@@ -746,6 +664,7 @@ void test_qr_against_float(std::mt19937& rng) {
   std::normal_distribution<double> gauss(0.0, 1.0);
   int compared = 0;
   double worst_w = 0;
+  double worst_f = 0;
   double worst_r = 0;
   double worst_y = 0;
   for (int n = 0; n < 4000; n++) {
@@ -788,6 +707,14 @@ void test_qr_against_float(std::mt19937& rng) {
         worst_w = std::max(worst_w, err);
         check(std::fabs(o.weight[k] - w) <= 1 + 2e-2 * w, id + ": weight " + std::to_string(o.weight[k]) +
                                                               " against " + std::to_string(w));
+      }
+      static const double den[4] = {2, 10, 42, 170};
+      double noise = double(g.sigma2) / den[cfg.mod[f.perm[k]] & 3];
+      double factor = 2048.0 * f.d[k] / (f.d[k] - noise);
+      if (factor < 30 * 2048) {
+        worst_f = std::max(worst_f, std::fabs(o.factor[k] - factor) / factor);
+        check(std::fabs(o.factor[k] - factor) <= 1 + 2e-2 * factor,
+              id + ": factor " + std::to_string(o.factor[k]) + " against " + std::to_string(factor));
       }
       for (int j = k + 1; j < cfg.nt; j++) {
         std::complex<double> u = f.u[k][f.perm[j]] * 1024.0;
@@ -835,8 +762,9 @@ void test_qr_against_float(std::mt19937& rng) {
     }
   }
   check(compared > 1500, "too few QR cases compared");
-  std::printf("QR against floating point: %d groups, worst relative error weight %.2e, rbar %.2e, ybar %.2e\n",
-              compared, worst_w, worst_r, worst_y);
+  std::printf("QR against floating point: %d groups, worst relative error weight %.2e, factor %.2e, rbar %.2e, "
+              "ybar %.2e\n",
+              compared, worst_w, worst_f, worst_r, worst_y);
 }
 
 void test_determinism(std::mt19937& rng) {
@@ -878,7 +806,6 @@ int main(int argc, char** argv) {
   test_labels();
   test_worked_example();
   test_records(rng);
-  test_stage1_exhaustive(rng);
   test_first_descent(rng);
   test_stage2(rng);
   test_against_second_search(rng);
@@ -887,6 +814,7 @@ int main(int argc, char** argv) {
   test_qr_against_float(rng);
   test_qr_extremes(rng);
   test_determinism(rng);
+  test_search(rng);
   test_jobs(rng);
 
   std::printf("%d checks, %d failed\n", checks, failures);

@@ -35,6 +35,7 @@ filt[k][r]      complex, signed 16-bit         F, mantissa of row k
 filt_exp[k]     6 bits                         s_k, right shift of row k in the rotation
 rbar[i]         complex, signed Q5.10          R̄_kj, k < j, i = ``rbar_index(k, j)``
 weight[k]       unsigned Q9.7                  w_k
+factor[k]       unsigned Q5.11                 f_k, the level factor of the child order
 erase           6 bits                         input bits, plus ERASE_ILL_COND and ERASE_NUMERIC
 =============== ============================== ====================================================
 
@@ -166,6 +167,14 @@ Triangle and weights
     The shift amount always lies between 5 and 46. A weight held at 65535 is not an
     erasure, because at that SNR the LLRs clip anyway. ``weight[k] = 0`` for
     k ≥ n.
+14a. Level factor. With p = perm[k] and g[p][p] the pivot value of step 7,
+    ``δ_k = g[p][p] - v̂[p]``, which is r_kk² - σ²α² in the units of g. When
+    δ_k ≥ 1, ``(m_δ, e_δ) = norm(δ_k)``, ``q_δ = recip(m_δ)`` and
+    ``factor[k] = min(rnd(d_k · q_δ, 20 + e_δ), 65535)``, which is
+    d_k / δ_k in Q5.11 (the shift lies between 5 and 34). When δ_k ≤ 0,
+    ``factor[k] = 65535``; such a level is ill-conditioned at every ILL_COND.
+    A factor held at 65535 is not an erasure, because it only orders the
+    children. ``factor[k] = 0`` for k ≥ n.
 
 Filter
 ------
@@ -212,7 +221,66 @@ Groups that are erased already
 When σ² = 0 or any input erase bit is set, the group is erased whatever the QR
 gives. Its output carries the copied fields and the input erase bits
 unchanged, and ``perm``, ``filt``, ``filt_exp``, ``rbar`` and ``weight`` are
-all 0. No step above is evaluated, so nothing divides by zero.
+all 0, and so is ``factor``. No step above is evaluated, so nothing divides
+by zero.
+
+Interferer columns
+------------------
+
+With NI > 0, layers NS to NT-1 are interferers whose modulation is not known,
+and the unit reads two more job parameters for them: NI and the candidate sets
+``cand[i]`` of ``jp_cfg[group.slot]``. It delivers one more output, a drop
+flag per level.
+
+=============== ============================== ====================================================
+Value           Format                         Source or destination
+=============== ============================== ====================================================
+NI              2 bits                         ``jp_cfg[group.slot].ni``
+cand[i]         4 bits, bit m for ``mod_e`` m  ``jp_cfg[group.slot].cand[i]``, interferer i < NI
+drop[k]         1 bit per level                interferer level k left out of the search
+=============== ============================== ====================================================
+
+Normalisation. Interferer layer l = NS + i is folded with the normalisation of
+its finest candidate, the highest-order modulation set in ``cand[i]``, in
+place of ``mod[l]``. Steps 2, 3 and 5 take e_l, ā_l and β_l of that
+modulation, so the grid shift c covers it, h' holds the column on that
+modulation's grid, and v[l] is σ²α² for it. For example, candidates
+{QPSK, 16-QAM} fold with 16-QAM (e = 1, ā = 41449, β = 26214). The finest
+grid's points are then odd integers in the level's units, and the other
+candidates' points lie between them, at the coordinates that the detection
+chapter gives. Step 14a needs no change, because v̂ already carries the folded
+normalisation, and so the level factor is the one the search needs at that
+level.
+
+Order. A job with NI > 0 always uses the modified order, because the job
+table holds ``order_modified = 1`` for it whatever the descriptor's ORDER
+says. Levels 0 to NS-1 take the desired columns and levels NS to NT-1 the
+interferer columns, the weaker interferer first.
+
+Dropped levels. At an interferer level (k ≥ NS) the test of step 8 does not
+set ERASE_ILL_COND. The level is dropped instead: the unit sets ``drop[k]``
+and decomposes the rest as if the column were not in the channel.
+
+* Step 10 gives ``ū[k][j] = 0`` for every j in S, so step 11 changes nothing
+  and step 12 gives a zero row of R̄. Step 9 runs as usual.
+* At the output, ``weight[k]``, ``factor[k]``, ``filt[k][r]`` and
+  ``filt_exp[k]`` are 0, and so is every ``rbar`` entry of row k or column k.
+  The rotation therefore gives ȳ_k = 0.
+* A saturation in step 15 or 18 of row k sets no flag.
+
+Every other step is unchanged, and a desired level (k < NS) that fails the
+test sets ERASE_ILL_COND as in plain mode. Levels above a dropped one thus see
+the channel without its column, and levels below it see its symbol as 0,
+which is what the search assumes. Clearing ū matters for a tiny column that
+is not exactly zero. Divided by its small pivot, the row of ū of such a
+column could saturate against a strong interferer above it, and that would
+erase the whole group through ERASE_NUMERIC. Note that the flag must be known
+before the Schur update of level k uses ū[k].
+
+A group that leaves the unit with any erase bit set has every drop flag clear,
+and so does every level of a job with NI = 0. Each flag that is set counts once
+in DROPPED_LEVELS (interface chapter, "Health counters") when its group leaves
+the unit.
 
 Flow
 ----
@@ -236,34 +304,54 @@ cycles, so it holds up to ten groups and delivers one group every 16 cycles
 (``dsd_qr``). Each stage works on its own group for the whole frame and shares
 its multipliers across the 16 cycles. Every register-to-register path passes
 at most one multiplier and one wide carry-propagate adder, and no multiplier
-is larger than 18 by 17 bits. The wide products of steps 8, 10, 11 and 14 are
-split into partial products in ``dsd_qr_dot2``, which sums them in three
-pipeline stages (low partial sums, then the upper parts with the carry) and
-takes an addend and a sign for either product, so the Schur update and the
-ill-conditioning test need no wide add afterwards. The filter rounding of
-step 18 is split over two cycles (shift and clamp check, then the rounding
-increment), and the scale stage registers its operand pick and table lookup
-ahead of the multiply.
+is larger than 18 by 17 bits. The wide products of steps 8, 10, 11, 14 and
+14a are split into partial products in ``dsd_qr_dot2``, which sums them in
+three pipeline stages (low partial sums, then the upper parts with the carry)
+and takes an addend and a sign for either product, so the Schur update and the
+ill-conditioning test need no wide add afterwards. The products of steps 3, 15
+and 16 are taken in two halves of the constant, the coefficient or the
+reciprocal (18 by 9 bits at most) and summed a cycle later, step 15 in its
+running sum. Step 3 adds its rounding term in that sum and shifts in the cycle
+after it, with the shift amount looked up ahead of the multiply. The filter
+rounding of step 18 is split over two cycles (shift and clamp check, then the
+rounding increment).
 
 =================== ========== =============================================
 Stage               Module     Work
 =================== ========== =============================================
 1                   scale      steps 1 to 3 and 5, norm(σ²)
 2                   gram       step 4, step 6, step 13, pivot of level 0
-3, 5, 7, 9          solve      step 9 for level k, step 12 for column k,
-                               step 15 for row k
-4, 6, 8, 10         update     steps 8, 10 and 11 for level k, step 14,
-                               steps 16 to 18 for row k, next pivot
+3, 5, 7, 9          solve      step 9 for level k and for δ_k of step 14a,
+                               step 12 for column k, step 15 for row k
+4, 6, 8, 10         update     steps 8, 10 and 11 for level k, steps 14 and
+                               14a, steps 16 to 18 for row k, next pivot
 =================== ========== =============================================
 
 The columns still in play are kept compact, in rising layer order, with the
 pivot moved to position 0 on the way into each solve stage. The Schur update
 then works on fixed positions, and the tie rule of step 7 is the lowest
-position. The reciprocal square root (``dsd_qr_rsqrt``) decides one bit of ρ
-per cycle. A frame boundary waits while the output register still holds the
-previous group, and the work of a held frame is not repeated, so the results
-do not depend on backpressure. Levels at or above NT are computed on whatever
-the stages hold and cleared at the output.
+position. The update writes the diagonal before the off-diagonal elements, so
+the next pivot is chosen in cycle 14 and registered, and only the move to
+position 0 lies on the path into the next stage. A solve stage subtracts
+v̂[p] from the pivot in cycle 0 for step 14a and normalises the difference in
+cycle 1.
+
+The reciprocal square root (``dsd_qr_rsqrt``) takes its mantissa m in one
+cycle and has ρ ready 14 cycles later. Bits 15 and 14 of ρ are fixed, because
+2^15 ≤ ρ ≤ 46340, and bit 13 is set when 25m ≤ 2^20, so the recurrence loads
+at bit 12 and decides one bit per cycle. For bit k it keeps the trial
+T = R - B, with R = (2^46 - ρ²m) / 2^2k for the bits decided so far and
+B = (4 (ρ >> (k + 1)) + 1) m, and the two terms U = 2B + 3m and D = 2B + m.
+The bit is set when T ≥ 0. The next T, U and D are then 4T - U, 2U + 3m and
+2U + m, and otherwise 4T + D, 2D - m and 2D - 3m, so a step is one add chosen
+by a register's sign bit, and bit 0 is that sign bit. T stays within 33 signed
+bits for every mantissa, so all three are kept modulo 2^33. Every solve stage
+holds two of these units, for d_k and for δ_k, and the Gram stage one for σ².
+
+A frame boundary waits while the output register still holds the previous
+group, and the work of a held frame is not repeated, so the results do not
+depend on backpressure. Levels at or above NT are computed on whatever the
+stages hold and cleared at the output.
 
 Example
 -------

@@ -77,6 +77,15 @@ package dsd_pkg;
   localparam int VBIAS_W = 8;
   localparam int GROUP_PRBS_W = 9;
 
+  // Interference mode
+  localparam int NI_MAX = 2;
+  localparam int CAND_W = 4;
+  localparam int NUM_CLS_GROUPS = 16;
+  localparam int CLS_GROUP_W = 4;
+  localparam int VOTE_W = 7;
+  localparam int AXIS_INDEX_W = 4;
+  localparam int RERUN_DEPTH = 4;
+
   // Position of an RE in its job
   localparam int SYM_W = 4;
   localparam int PRB_W = 9;
@@ -117,6 +126,25 @@ package dsd_pkg;
     logic gen;
     logic [TAG_W-1:0] index;
   } tag_t;
+
+  // How an RE is searched: decided covers plain jobs, later REs and re-runs
+  typedef enum logic [1:0] {
+    RUN_DECIDED  = 2'd0,
+    RUN_EXTENDED = 2'd1,
+    RUN_RESUME   = 2'd2
+  } run_e;
+
+  // Axis indices of one level's point
+  typedef struct packed {
+    logic [AXIS_INDEX_W-1:0] im;
+    logic [AXIS_INDEX_W-1:0] re;
+  } axis_pair_t;
+
+  // One interferer's vote of a window RE
+  typedef struct packed {
+    logic valid;
+    mod_e modulation;
+  } vote_t;
 
   // Register offsets (bytes)
   localparam logic [AXIL_ADDR_W-1:0] REG_ID = 12'h000;
@@ -244,6 +272,7 @@ package dsd_pkg;
     cplx16_t [NUM_RBAR-1:0] rbar;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;
     logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;
+    logic [MAX_LAYERS-1:0] drop;
   } qr_out_t;
 
   // Metadata written into the reorder buffer when a tag is allocated
@@ -251,6 +280,7 @@ package dsd_pkg;
     logic [SLOT_W-1:0] slot;
     logic last;
     logic [2:0] nt;
+    logic [2:0] ns;
     logic [MAX_LAYERS-1:0][1:0] perm;
     mod_e [MAX_LAYERS-1:0] layer_mod;
   } rob_meta_t;
@@ -266,6 +296,14 @@ package dsd_pkg;
     cplx16_t [NUM_RBAR-1:0] rbar;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;
     logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;
+    logic [MAX_LAYERS-1:0] drop;
+    logic [2:0] ns;
+    logic [MAX_LAYERS-1:0] level_interferer;
+    logic [MAX_LAYERS-1:0] level_index;
+    logic [CLS_GROUP_W-1:0] cls_group;
+    logic cls_window;
+    logic cls_open;
+    logic [VOTE_N_W-1:0] cls_size;
   } re_t;
 
   // Dispatcher to engine, one RE with its budget
@@ -282,6 +320,17 @@ package dsd_pkg;
     logic [MAX_LAYERS-1:0][B_W-1:0] b;
     logic [CAP_W-1:0] cap;
     logic [LMAX_W-1:0] lmax;
+    run_e run;
+    logic [MAX_LAYERS-1:0][CAND_W-1:0] alphabet;
+    logic [MAX_LAYERS-1:0] drop;
+    logic [2:0] ns;
+    logic [T1_W-1:0] s1_limit;
+    logic [CAP_W-1:0] visits_start;
+    axis_pair_t [MAX_LAYERS-1:0] path;
+    logic resume_s1_cap_hit;
+    logic [CLS_GROUP_W-1:0] cls_group;
+    logic [MAX_LAYERS-1:0] level_interferer;
+    logic [MAX_LAYERS-1:0] level_index;
   } task_t;
 
   // Engine to LLR unit; delta is clipped to Lmax, label holds the stage-1 bits
@@ -297,6 +346,7 @@ package dsd_pkg;
     logic s2_cap_hit;
     logic counter_beat_ml;
     logic [CAP_W-1:0] prunes;
+    logic [2:0] ns;
   } result_t;
 
   // Dispatcher to LLR unit for an RE that bypasses the engines
@@ -320,6 +370,7 @@ package dsd_pkg;
     logic close;
     logic erase;
     logic [2:0] nt;
+    logic [2:0] ns;
     mod_e [MAX_LAYERS-1:0] layer_mod;
     logic [MAX_LAYERS-1:0][BITS_MAX-1:0][LLR_W-1:0] llr;
   } release_t;
@@ -337,6 +388,52 @@ package dsd_pkg;
     logic [SLOT_W-1:0] slot;
     status_e code;
   } in_done_t;
+
+  // Engine to classifier when an extended run ends
+  typedef struct packed {
+    tag_t tag;
+    logic [SLOT_W-1:0] slot;
+    logic [CLS_GROUP_W-1:0] cls_group;
+    axis_pair_t [MAX_LAYERS-1:0] path;
+    vote_t [NI_MAX-1:0] vote;
+    logic [CAP_W-1:0] visits;
+    logic s1_cap_hit;
+  } park_t;
+
+  // Park table entry, by tag index
+  typedef struct packed {
+    axis_pair_t [MAX_LAYERS-1:0] path;
+    vote_t [NI_MAX-1:0] vote;
+    logic [CAP_W-1:0] visits;
+    logic s1_cap_hit;
+  } park_entry_t;
+
+  // Dispatcher to classifier, for a group's first RE and for abstaining window REs
+  typedef struct packed {
+    logic [CLS_GROUP_W-1:0] cls_group;
+    logic [SLOT_W-1:0] slot;
+    logic open;
+    logic [TAG_W-1:0] first_tag;
+    logic [VOTE_N_W-1:0] size;
+    logic abstain;
+  } cls_intake_t;
+
+  // Classifier to dispatcher, broadcast once per group
+  typedef struct packed {
+    logic [CLS_GROUP_W-1:0] cls_group;
+    mod_e [NI_MAX-1:0] decision;
+  } cls_decision_t;
+
+  // Classifier re-run queue to dispatcher
+  typedef struct packed {
+    tag_t tag;
+    logic [SLOT_W-1:0] slot;
+    logic [CLS_GROUP_W-1:0] cls_group;
+    logic resume;
+    axis_pair_t [MAX_LAYERS-1:0] path;
+    logic [CAP_W-1:0] visits;
+    logic s1_cap_hit;
+  } rerun_t;
 
   // Index of rbar for row k and column j, k < j, levels counted from the leaf
   function automatic int rbar_index(input logic [1:0] k, input logic [1:0] j);

@@ -21,7 +21,7 @@ g++ -std=c++17 -O2 -Wall -Wextra -Werror -c -o "$build/dsd_model_dpi.o" dv/model
 g++ -std=c++17 -O2 -Wall -Wextra -Werror -o "$build/ber_case" dv/model/test/ber_case.cpp \
   dv/model/dsd_model_constellation.cpp dv/model/dsd_model_records.cpp \
   dv/model/dsd_model_search.cpp dv/model/dsd_model_qr.cpp dv/model/dsd_model_rotate.cpp \
-  dv/model/dsd_model_job.cpp
+  dv/model/dsd_model_job.cpp dv/model/dsd_model_health.cpp
 
 status=0
 "$build/test_model" "$@" > "$build/selftest.log" || status=$?

@@ -21,6 +21,12 @@ constexpr int kCoordFrac = 10;
 constexpr uint32_t kMetricMax = (1u << 24) - 1;
 constexpr uint32_t kDistanceMax = (1u << 16) - 1;
 constexpr int kLlrMagMax = 127;
+constexpr int kNiMax = 2;
+constexpr int kNumMods = 4;
+constexpr int kNumClsGroups = 16;
+
+// How an RE is searched (run_e)
+enum Run { kRunDecided = 0, kRunExtended = 1, kRunResume = 2 };
 
 // Status codes and erasure reasons
 enum Status { kOk = 0, kFieldError = 1, kBusError = 2, kLengthError = 3,
@@ -54,6 +60,18 @@ struct Task {
   int b[kMaxLayers] = {};  // b[0] is b_1, the root level
   int cap = 0;
   int lmax = 0;
+  int run = kRunDecided;
+  int alphabet[kMaxLayers] = {};  // bit m for modulation m
+  bool drop[kMaxLayers] = {};
+  int ns = 0;
+  int s1_limit = 0;
+  int visits_start = 0;
+  int path_re[kMaxLayers] = {};  // axis indices of the parked path
+  int path_im[kMaxLayers] = {};
+  bool resume_s1_cap_hit = false;
+  int cls_group = 0;
+  bool level_interferer[kMaxLayers] = {};
+  int level_index[kMaxLayers] = {};
 };
 
 struct Result {
@@ -68,6 +86,52 @@ struct Result {
   bool s2_cap_hit = false;
   bool counter_beat_ml = false;
   int prunes = 0;
+  int ns = 0;
+};
+
+// Interferer votes of one parked RE
+struct Vote {
+  bool valid = false;
+  int mod = 0;
+};
+
+// Engine to classifier at the end of an extended run
+struct Park {
+  int tag = 0;
+  int slot = 0;
+  int cls_group = 0;
+  int path_re[kMaxLayers] = {};
+  int path_im[kMaxLayers] = {};
+  Vote vote[kNiMax];
+  int visits = 0;
+  bool s1_cap_hit = false;
+};
+
+// Dispatcher to classifier, on a group's first RE and on abstaining window REs
+struct ClsIntake {
+  int cls_group = 0;
+  int slot = 0;
+  bool open = false;
+  int first_tag = 0;
+  int size = 0;
+  bool abstain = false;
+};
+
+struct ClsDecision {
+  int cls_group = 0;
+  int decision[kNiMax] = {};
+};
+
+// Classifier re-run queue to dispatcher
+struct Rerun {
+  int tag = 0;
+  int slot = 0;
+  int cls_group = 0;
+  bool resume = false;
+  int path_re[kMaxLayers] = {};
+  int path_im[kMaxLayers] = {};
+  int visits = 0;
+  bool s1_cap_hit = false;
 };
 
 // One node visit: stage 1 or 2, the level, the point, its centre and both metrics
@@ -79,6 +143,7 @@ struct NodeVisit {
   Cplx centre;
   uint32_t parent = 0;
   uint32_t metric = 0;
+  int mod = 0;
 };
 
 // What the search knows beyond the result record, for self-checks
@@ -87,6 +152,7 @@ struct SearchTrace {
   std::vector<NodeVisit> nodes;
   bool have_leaf = false;
   uint32_t d_ml = 0;
+  int mod[kMaxLayers] = {};  // modulation of the best path's point
   int index_re[kMaxLayers] = {};
   int index_im[kMaxLayers] = {};
   uint32_t metric[kMaxLayers + 1] = {};
@@ -152,6 +218,7 @@ struct QrOut {
   Cplx rbar[kNumRbar];
   int weight[kMaxLayers] = {};
   int factor[kMaxLayers] = {};
+  bool drop[kMaxLayers] = {};
 };
 
 struct Rx {
@@ -169,8 +236,39 @@ int label_of_indices(int mod, int index_re, int index_im);
 void indices_of_label(int mod, int label, int& index_re, int& index_im);
 int rbar_index(int k, int j);
 int energy(int mod, int index);  // ε of one axis index, in 2^-6
+int energy_term(int top, int mod, int index);  // ε against the alphabet's top
+int64_t point_coord(int grid, int mod, int index);  // X on the level's grid, Q5.10
+int centre_scale_of(int grid, int mod);  // μ, Q1.15
+
+// Children of one level in the order stage 1 takes them, with their order
+// distance D', distance D, energy term E and increment
+struct Child {
+  int mod = 0;
+  int index_re = 0;
+  int index_im = 0;
+  uint32_t order = 0;
+  uint32_t distance = 0;
+  int energy = 0;
+  uint32_t increment = 0;
+};
+std::vector<Child> level_children(const Cplx& centre, int grid, int alphabet, int factor, int weight);
+
+// Runs of the budget table; a re-run goes to the engine as a decided task
+enum RunKind { kKindDecided = 0, kKindExtended = 1, kKindResume = 2, kKindRerun = 3 };
+int run_s1_limit(int kind, int t1, int cap, int nt, int ns, int u);
+
+// Decision of one interferer from its votes per modulation
+int decide(int cand, const int votes[kNumMods], int vbias);
+
+// An extended run parks instead of returning a result
+struct EngineOut {
+  bool parked = false;
+  Result result;
+  Park park;
+};
 
 // Units
+EngineOut run_engine(const Task& task, SearchTrace* trace = nullptr);
 Result engine(const Task& task, SearchTrace* trace = nullptr);
 LlrOut llr(const Result& result, int llr_scale);
 QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond);
@@ -184,6 +282,10 @@ int group_bits();
 int job_cfg_bits();
 int qr_out_bits();
 int rx_bits();
+int park_bits();
+int cls_intake_bits();
+int cls_decision_bits();
+int rerun_bits();
 Task unpack_task(const uint32_t* bits);
 void pack_task(const Task& task, uint32_t* bits);
 Result unpack_result(const uint32_t* bits);
@@ -197,9 +299,17 @@ QrOut unpack_qr_out(const uint32_t* bits);
 void pack_qr_out(const QrOut& out, uint32_t* bits);
 Rx unpack_rx(const uint32_t* bits);
 void pack_rx(const Rx& rx, uint32_t* bits);
+Park unpack_park(const uint32_t* bits);
+void pack_park(const Park& park, uint32_t* bits);
+ClsIntake unpack_cls_intake(const uint32_t* bits);
+void pack_cls_intake(const ClsIntake& intake, uint32_t* bits);
+ClsDecision unpack_cls_decision(const uint32_t* bits);
+void pack_cls_decision(const ClsDecision& decision, uint32_t* bits);
+Rerun unpack_rerun(const uint32_t* bits);
+void pack_rerun(const Rerun& rerun, uint32_t* bits);
 
 // Descriptor decode and field checks
-JobCfg decode_descriptor(const uint32_t desc[16]);
+JobCfg decode_descriptor(const uint32_t desc[16], bool interference = false);
 
 // Job level: descriptors and input beats in, LLR packets and status records out
 struct StreamBeat {
@@ -243,6 +353,25 @@ enum HealthCounter {
 struct HealthRe {
   uint16_t low[kHealthReWords] = {};
   uint16_t high[kHealthReWords] = {};
+  uint8_t votes[kNiMax][kNumMods] = {};
+  uint8_t reruns = 0;
+  uint8_t resumes = 0;
+  uint8_t dropped_levels = 0;
+};
+
+// One classification group of an interference job and its decision
+struct ClsGroupResult {
+  int symbol = 0;     // from 0 within the job
+  int first_prb = 0;  // from 0 within the job
+  int prbs = 0;
+  int size = 0;    // REs
+  int window = 0;  // W = min(N, size)
+  int voters = 0;
+  int abstained = 0;
+  int votes[kNiMax][kNumMods] = {};
+  int decision[kNiMax] = {};
+  int reruns = 0;
+  int resumes = 0;
 };
 
 struct JobResult {
@@ -256,6 +385,7 @@ struct JobResult {
   std::vector<OutBeat> beats;
   uint32_t status[4] = {};
   std::vector<HealthRe> health;  // one per RE in RE order
+  std::vector<ClsGroupResult> groups;  // interference jobs only, in stream order
 };
 
 // One RE as the health counters see it, filled in by the job-level model
@@ -273,6 +403,9 @@ struct HealthEvent {
   bool saturated = false;
   const Result* result = nullptr;  // null for an erased RE
   const LlrOut* llr = nullptr;
+  const Park* park = nullptr;  // a voter's park record
+  bool rerun = false;
+  bool resume = false;
 };
 
 void health_note_re(JobResult& res, const HealthEvent& event);
@@ -286,6 +419,7 @@ class JobModel {
  public:
   void reset();
   void config(int ill_cond, int input_timeout);
+  void set_interference(bool enable) { interference_ = enable; }
   void push_desc(const uint32_t desc[16]);
   void push_chan(const uint32_t data[4], bool last, uint32_t user);
   void push_rx(const uint32_t data[4], bool last, uint32_t user);
@@ -310,6 +444,7 @@ class JobModel {
 
   int ill_cond_ = 0x10;
   int input_timeout_ = 0x10000;
+  bool interference_ = false;
   std::vector<Job> jobs_;
   std::vector<StreamBeat> chan_;
   std::vector<StreamBeat> rx_;

@@ -42,6 +42,10 @@ int dsd_model_record_bits(int record) {
     case 4: return dsd::job_cfg_bits();
     case 5: return dsd::qr_out_bits();
     case 6: return dsd::rx_bits();
+    case 7: return dsd::park_bits();
+    case 8: return dsd::cls_intake_bits();
+    case 9: return dsd::cls_decision_bits();
+    case 10: return dsd::rerun_bits();
     default: return -1;
   }
 }
@@ -52,6 +56,33 @@ void dsd_model_engine(const svBitVecVal* task_in, svBitVecVal* result) {
   dsd::Result res = dsd::engine(task);
   clear_output(result, dsd::result_bits());
   dsd::pack_result(res, result);
+}
+
+// One RE through any run; an extended run returns 1 and its park record, the others 0 and a result
+int dsd_model_engine_run(const svBitVecVal* task_in, svBitVecVal* result, svBitVecVal* park) {
+  std::vector<uint32_t> in = input_copy(task_in, dsd::task_bits());
+  dsd::EngineOut out = dsd::run_engine(dsd::unpack_task(in.data()));
+  clear_output(result, dsd::result_bits());
+  clear_output(park, dsd::park_bits());
+  if (out.parked) {
+    dsd::pack_park(out.park, park);
+    return 1;
+  }
+  dsd::pack_result(out.result, result);
+  return 0;
+}
+
+// Decision of one interferer: votes[m] is V(m) in bits [7m+6:7m]
+int dsd_model_decide(const svBitVecVal* cand, const svBitVecVal* votes, const svBitVecVal* vbias) {
+  int v[dsd::kNumMods];
+  uint32_t packed = votes[0] & 0x0FFFFFFFu;
+  for (int m = 0; m < dsd::kNumMods; m++) v[m] = int((packed >> (7 * m)) & 0x7Fu);
+  return dsd::decide(int(cand[0] & 0xFu), v, int(vbias[0] & 0xFFu));
+}
+
+// Stage-1 limit S1 of a run: 0 decided, 1 extended, 2 resume, 3 re-run
+int dsd_model_s1_limit(int kind, int t1, int cap, int nt, int ns, int visits_start) {
+  return dsd::run_s1_limit(kind, t1, cap, nt, ns, visits_start);
 }
 
 void dsd_model_llr(const svBitVecVal* result, const svBitVecVal* llr_scale, svBitVecVal* llr_out) {
@@ -146,6 +177,39 @@ void dsd_model_out_beat(int job, int beat, svBitVecVal* data, svBitVecVal* keep,
   keep[0] = b.keep;
   user[0] = b.user;
   *last = b.last ? 1 : 0;
+}
+
+// Descriptors with NI > 0 are refused with FIELD_ERROR until this is called with 1
+void dsd_model_interference(int enable) { job_model().set_interference(enable != 0); }
+
+// Classification groups of a completed job in stream order, -1 while it is not complete
+int dsd_model_cls_groups(int job) {
+  if (job < 0 || job >= job_model().jobs()) return -1;
+  const dsd::JobResult& res = job_model().result(job);
+  return res.done ? int(res.groups.size()) : -1;
+}
+
+// One group: position, window and decision (d_i in decision[2i+1:2i]); 0 when there is none
+int dsd_model_cls_group(int job, int group, int* symbol, int* first_prb, int* window, int* voters,
+                        svBitVecVal* decision) {
+  *symbol = *first_prb = *window = *voters = 0;
+  decision[0] = 0;
+  if (dsd_model_cls_groups(job) <= group || group < 0) return 0;
+  const dsd::ClsGroupResult& g = job_model().result(job).groups[size_t(group)];
+  *symbol = g.symbol;
+  *first_prb = g.first_prb;
+  *window = g.window;
+  *voters = g.voters;
+  decision[0] = uint32_t(g.decision[0] & 3) | uint32_t(g.decision[1] & 3) << 2;
+  return 1;
+}
+
+// V_i(m) of one group, -1 when there is no such group
+int dsd_model_cls_votes(int job, int group, int interferer, int modulation) {
+  if (dsd_model_cls_groups(job) <= group || group < 0 || interferer < 0 || interferer >= dsd::kNiMax ||
+      modulation < 0 || modulation >= dsd::kNumMods)
+    return -1;
+  return job_model().result(job).groups[size_t(group)].votes[interferer][modulation];
 }
 
 // Sum of one health counter over a completed job; 0 while the job is not complete

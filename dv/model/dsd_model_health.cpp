@@ -49,6 +49,15 @@ void health_note_re(JobResult& res, const HealthEvent& event) {
     int saturations = event.llr ? event.llr->saturations : 0;
     counts.low[kHealthLlrSaturations] = counts.high[kHealthLlrSaturations] = uint16_t(saturations);
   }
+
+  // Interference mode: votes when the voter parks, its second run, dropped levels per group
+  if (event.group_first)
+    for (int k = 0; k < kMaxLayers; k++) counts.dropped_levels = uint8_t(counts.dropped_levels + (group.drop[k] ? 1 : 0));
+  if (event.park)
+    for (int i = 0; i < kNiMax; i++)
+      if (event.park->vote[i].valid) counts.votes[i][event.park->vote[i].mod & 3]++;
+  counts.reruns = event.rerun ? 1 : 0;
+  counts.resumes = event.resume ? 1 : 0;
   res.health.push_back(counts);
 }
 
@@ -61,6 +70,21 @@ void health_of_job(const JobResult& res, int res_count, uint64_t low[kHealthWord
     for (int c = 0; c < kHealthReWords; c++) {
       low[c] += res.health[re].low[c];
       high[c] += res.health[re].high[c];
+    }
+  }
+
+  // Votes, re-runs, resumes and dropped levels count ahead of their REs' release, so a
+  // prefix of REs gives those of the prefix at least and those of the whole job at most
+  for (size_t re = 0; re < res.health.size(); re++) {
+    const HealthRe& h = res.health[re];
+    uint64_t* sums[2] = {re < count ? low : nullptr, high};
+    for (uint64_t* sum : sums) {
+      if (!sum) continue;
+      for (int i = 0; i < kNiMax; i++)
+        for (int m = 0; m < kNumMods; m++) sum[kHealthVotes + 4 * i + m] += h.votes[i][m];
+      sum[kHealthReruns] += h.reruns;
+      sum[kHealthResumes] += h.resumes;
+      sum[kHealthDroppedLevels] += h.dropped_levels;
     }
   }
   if (res_count >= 0 || !res.done) return;

@@ -19,11 +19,30 @@ Cplx half_words(uint32_t word) {
 }
 
 bool start_bit(const StreamBeat& beat) { return (beat.user & 1u) != 0; }
+
+int top_candidate(int cand) {
+  for (int m = kNumMods - 1; m > 0; m--)
+    if ((cand >> m) & 1) return m;
+  return 0;
+}
+
+// One RE on its way through the job
+struct ReState {
+  size_t group = 0;
+  bool erased = false;
+  bool saturated = false;
+  const StreamBeat* sample = nullptr;
+  Task task;
+  Result result;
+  bool voter = false;
+  bool resume = false;
+  Park park;
+};
 bool header_bit(const StreamBeat& beat) { return (beat.user & 2u) != 0; }
 
 }  // namespace
 
-JobCfg decode_descriptor(const uint32_t desc[16]) {
+JobCfg decode_descriptor(const uint32_t desc[16], bool interference) {
   JobCfg c;
   c.seq = int(field(desc, 0, 0, 16));
   c.nt = int(field(desc, 1, 0, 3));
@@ -46,29 +65,40 @@ JobCfg decode_descriptor(const uint32_t desc[16]) {
   c.vbias = int(field(desc, 4, 24, 8));
   c.group_prbs = int(field(desc, 5, 0, 9));
 
+  // Counter levels from the root: i = 1 to NT, or the desired levels NI + 1 to NT
+  const int levels = std::min(std::max(c.nt, 0), kMaxLayers);
+  const int first_counter = c.ni > 0 ? std::min(c.ni, 3) + 1 : 1;
+  int t2 = 0;
+  for (int i = first_counter; i <= levels; i++) t2 += c.b[i - 1] * (c.nt + 1 - i);
+
   bool bad = false;
   bad |= c.nt < 1 || c.nt > kMaxLayers;
   bad |= c.ns < 1 || c.ns > c.nt;
   bad |= c.ni > 2 || c.ns + c.ni != c.nt;
-  for (int i = 0; i < std::min(c.ni, 2); i++) bad |= c.cand[i] == 0;
+  for (int i = 0; i < std::min(c.ni, 2); i++) {
+    int count = 0;
+    for (int m = 0; m < kNumMods; m++) count += (c.cand[i] >> m) & 1;
+    bad |= count < 2;
+  }
   bad |= c.sym_first > 13 || c.sym_count < 1 || c.sym_count > 14 || c.sym_first + c.sym_count > 14;
   bad |= c.prb_first > 272 || c.prb_count < 1 || c.prb_count > 273 || c.prb_first + c.prb_count > 273;
   bad |= c.t1 < c.nt;
-  for (int i = 0; i < std::min(std::max(c.nt, 0), kMaxLayers); i++) bad |= c.b[i] < 1 || c.b[i] > 8;
+  for (int i = first_counter; i <= levels; i++) bad |= c.b[i - 1] < 1 || c.b[i - 1] > 8;
   bad |= c.llr_scale == 0;
   bad |= c.lmax == 0;
   if (c.ni > 0) {
     bad |= vote_n < 1 || vote_n > 64;
     bad |= c.group_prbs < 1 || c.group_prbs > 273;
+    bad |= c.t1 + t2 < 2 * c.nt;
   }
-  // The classifier is not built, so interference mode is refused as well
-  bad |= c.ni > 0;
+  // Until the block takes interference jobs they are refused as well
+  bad |= c.ni > 0 && !interference;
   c.reject = bad;
 
-  c.t2 = 0;
-  for (int i = 1; i <= std::min(std::max(c.nt, 0), kMaxLayers); i++) c.t2 += c.b[i - 1] * (c.nt + 1 - i);
-  c.t2 &= 0x7F;
-  c.cap = (c.t1 + c.t2) & 0x1FF;
+  // The job table holds the modified order for every interference job
+  if (c.ni > 0) c.order_modified = true;
+  c.t2 = t2 & 0x7F;
+  c.cap = (c.t1 + t2) & 0x1FF;
   return c;
 }
 
@@ -81,7 +111,12 @@ struct JobModel::Parse {
   bool timeout = false;
 };
 
-void JobModel::reset() { *this = JobModel(); }
+// The interference switch is a testbench setting, so a reset keeps it
+void JobModel::reset() {
+  bool interference = interference_;
+  *this = JobModel();
+  interference_ = interference;
+}
 
 void JobModel::config(int ill_cond, int input_timeout) {
   ill_cond_ = ill_cond & 0xFFFF;
@@ -91,7 +126,7 @@ void JobModel::config(int ill_cond, int input_timeout) {
 void JobModel::push_desc(const uint32_t desc[16]) {
   Job job;
   std::copy(desc, desc + 16, job.desc);
-  job.cfg = decode_descriptor(desc);
+  job.cfg = decode_descriptor(desc, interference_);
   job.ill_cond = ill_cond_;
   jobs_.push_back(job);
 }
@@ -229,6 +264,124 @@ bool JobModel::parse_stream(const Job& job, bool is_chan, size_t start, Parse& o
   }
 }
 
+namespace {
+
+// What the health counters need of a channel group's input
+struct GroupInput {
+  bool group_ok = false;
+  uint32_t sigma2 = 0;
+  bool sat_flag = false;
+  bool prb_first = false;
+};
+
+// Task of a plain job, or of an interference job before its run is known
+Task base_task(const JobCfg& cfg, const QrOut& qr_out, const Cplx ybar[kMaxLayers]) {
+  Task task;
+  task.nt = cfg.nt;
+  task.ns = cfg.ni > 0 ? cfg.ns : cfg.nt;
+  task.t1 = cfg.t1;
+  task.s1_limit = cfg.t1;
+  for (int i = 0; i < kMaxLayers; i++) task.b[i] = cfg.b[i];
+  task.cap = cfg.cap;
+  task.lmax = cfg.lmax;
+  task.run = kRunDecided;
+  for (int k = 0; k < kMaxLayers; k++) {
+    task.ybar[k] = ybar[k];
+    task.weight[k] = qr_out.weight[k];
+    task.factor[k] = qr_out.factor[k];
+    task.drop[k] = qr_out.drop[k];
+    if (k >= cfg.nt) continue;
+    int layer = qr_out.perm[k];
+    int interferer = layer - cfg.ns;
+    if (cfg.ni > 0 && interferer >= 0) {
+      task.level_mod[k] = top_candidate(cfg.cand[interferer & 1]);
+      task.alphabet[k] = cfg.cand[interferer & 1] & 0xF;
+      task.level_interferer[k] = true;
+      task.level_index[k] = interferer & 1;
+    } else {
+      task.level_mod[k] = cfg.mod[layer];
+      task.alphabet[k] = 1 << cfg.mod[layer];
+    }
+  }
+  for (int n = 0; n < kNumRbar; n++) task.rbar[n] = qr_out.rbar[n];
+  return task;
+}
+
+// Classification groups in stream order: G PRBs of one symbol, the window first
+void classify(const JobCfg& cfg, std::vector<ReState>& states, JobResult& res) {
+  const int per_prb = kGroupsPerPrb * kGroupRes;
+  const int group_prbs = std::max(cfg.group_prbs, 1);
+  for (int s = 0; s < cfg.sym_count; s++) {
+    for (int first = 0; first < cfg.prb_count; first += group_prbs) {
+      ClsGroupResult cls;
+      cls.symbol = s;
+      cls.first_prb = first;
+      cls.prbs = std::min(group_prbs, cfg.prb_count - first);
+      cls.size = per_prb * cls.prbs;
+      cls.window = std::min(std::max(cfg.vote_n, 1), cls.size);
+      size_t base = size_t((s * cfg.prb_count + first) * per_prb);
+
+      // Window: erasures and REs without an interferer abstain, voters park
+      for (int n = 0; n < cls.window; n++) {
+        ReState& st = states[base + size_t(n)];
+        if (st.erased) {
+          cls.abstained++;
+          continue;
+        }
+        bool interferer = false;
+        for (int k = 0; k < cfg.nt; k++) interferer |= st.task.level_interferer[k] && !st.task.drop[k];
+        if (!interferer) {
+          cls.abstained++;
+          continue;
+        }
+        Task extended = st.task;
+        extended.run = kRunExtended;
+        extended.s1_limit = run_s1_limit(kKindExtended, cfg.t1, cfg.cap, cfg.nt, cfg.ns, 0);
+        EngineOut out = run_engine(extended);
+        st.voter = true;
+        st.park = out.park;
+        cls.voters++;
+        for (int i = 0; i < kNiMax; i++)
+          if (st.park.vote[i].valid) cls.votes[i][st.park.vote[i].mod & 3]++;
+      }
+
+      // Decision
+      for (int i = 0; i < kNiMax; i++) cls.decision[i] = i < cfg.ni ? decide(cfg.cand[i], cls.votes[i], cfg.vbias) : 0;
+
+      // Every RE of the group ends with a resume, a re-run or a decided run
+      for (int n = 0; n < cls.size; n++) {
+        ReState& st = states[base + size_t(n)];
+        if (st.erased) continue;
+        Task task = st.task;
+        for (int k = 0; k < cfg.nt; k++)
+          if (task.level_interferer[k]) task.alphabet[k] = 1 << cls.decision[task.level_index[k]];
+        if (st.voter) {
+          bool agrees = true;
+          for (int i = 0; i < kNiMax; i++)
+            if (st.park.vote[i].valid && st.park.vote[i].mod != cls.decision[i]) agrees = false;
+          st.resume = agrees;
+          task.visits_start = st.park.visits;
+          task.resume_s1_cap_hit = st.park.s1_cap_hit;
+          for (int k = 0; k < kMaxLayers; k++) {
+            task.path_re[k] = st.park.path_re[k];
+            task.path_im[k] = st.park.path_im[k];
+          }
+          task.run = agrees ? kRunResume : kRunDecided;
+          task.s1_limit = agrees ? 0 : run_s1_limit(kKindRerun, cfg.t1, cfg.cap, cfg.nt, cfg.ns, task.visits_start);
+          if (agrees)
+            cls.resumes++;
+          else
+            cls.reruns++;
+        }
+        st.result = engine(task);
+      }
+      res.groups.push_back(cls);
+    }
+  }
+}
+
+}  // namespace
+
 void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx) {
   JobResult& res = job.result;
   const JobCfg& cfg = job.cfg;
@@ -250,16 +403,11 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx) {
     while (!((mask >> res.code) & 1)) res.code++;
     bool all_erased = (mask >> kFramingError) & 1;
 
-    // Detection chain, RE by RE in RE order
-    std::vector<int> bytes;
-    std::vector<bool> erased_bytes;
-    Task task;
-    task.nt = cfg.nt;
-    task.t1 = cfg.t1;
-    for (int i = 0; i < kMaxLayers; i++) task.b[i] = cfg.b[i];
-    task.cap = cfg.cap;
-    task.lmax = cfg.lmax;
-
+    // Channel groups through the QR unit and REs through the rotation, in RE order
+    const int group_count = cfg.sym_count * cfg.prb_count * kGroupsPerPrb;
+    std::vector<QrOut> groups(size_t(std::max(group_count, 0)));
+    std::vector<GroupInput> inputs(groups.size());
+    std::vector<ReState> states(groups.size() * kGroupRes);
     int re_index = 0;
     for (int s = 0; s < cfg.sym_count; s++) {
       for (int p = 0; p < cfg.prb_count; p++) {
@@ -287,58 +435,75 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx) {
             for (int r = 0; r < kNumRx; r++)
               for (int l = 0; l < cfg.nt; l++) group.h[r][l] = half_words(chan_[chan.first + size_t(matrix + r)].data[l]);
           }
-          QrOut qr_out = qr(group, cfg, job.ill_cond);
+          size_t index = size_t(unit * kGroupsPerPrb + g);
+          groups[index] = qr(group, cfg, job.ill_cond);
+          inputs[index] = GroupInput{group_ok, sigma2, sat_flag, g == 0};
+          const QrOut& qr_out = groups[index];
 
           for (int i = 0; i < kGroupRes; i++, re_index++) {
-            bool erased = qr_out.erase != 0;
-            bool saturated = false;
-            Result result;
-            LlrOut out;
-            if (!erased) {
-              Rx sample;
-              for (int r = 0; r < kNumRx; r++) sample.y[r] = half_words(rx_[rx.first + size_t(re_index)].data[r]);
-              rotate(qr_out, sample, cfg.nt, task.ybar, saturated);
-              erased = saturated;
-              if (!erased) {
-                for (int k = 0; k < kMaxLayers; k++) {
-                  task.level_mod[k] = k < cfg.nt ? cfg.mod[qr_out.perm[k]] : 0;
-                  task.weight[k] = qr_out.weight[k];
-                  task.factor[k] = qr_out.factor[k];
-                }
-                for (int n = 0; n < kNumRbar; n++) task.rbar[n] = qr_out.rbar[n];
-                result = engine(task);
-                out = llr(result, cfg.llr_scale);
-              }
-            }
-
-            HealthEvent event;
-            event.nt = cfg.nt;
-            event.group = &qr_out;
-            event.group_first = i == 0;
-            event.prb_first = g == 0 && i == 0;
-            event.header_taken = group_ok;
-            event.header_open = group_ok && all_erased;
-            event.sigma2 = sigma2;
-            event.sat_flag = sat_flag;
-            event.sample = re_index < rx.received ? &rx_[rx.first + size_t(re_index)] : nullptr;
-            event.erased = erased;
-            event.saturated = saturated;
-            event.result = erased ? nullptr : &result;
-            event.llr = &out;
-            health_note_re(res, event);
-
-            // Back to original layer order
-            if (erased) res.erased_res++;
-            res.output_res++;
-            for (int l = 0; l < cfg.nt; l++) {
-              int level = 0;
-              while (level < cfg.nt - 1 && qr_out.perm[level] != l) level++;
-              for (int q = 0; q < mod_bits(cfg.mod[l]); q++) {
-                bytes.push_back(erased ? 0 : out.llr[level][q]);
-                erased_bytes.push_back(erased);
-              }
-            }
+            ReState& st = states[size_t(re_index)];
+            st.group = index;
+            st.erased = qr_out.erase != 0;
+            if (re_index < rx.received) st.sample = &rx_[rx.first + size_t(re_index)];
+            if (st.erased) continue;
+            Rx sample;
+            for (int r = 0; r < kNumRx; r++) sample.y[r] = half_words(st.sample->data[r]);
+            rotate(qr_out, sample, cfg.nt, st.task.ybar, st.saturated);
+            st.erased = st.saturated;
+            if (!st.erased) st.task = base_task(cfg, qr_out, st.task.ybar);
           }
+        }
+      }
+    }
+
+    // Searches
+    if (cfg.ni > 0) {
+      classify(cfg, states, res);
+    } else {
+      for (ReState& st : states)
+        if (!st.erased) st.result = engine(st.task);
+    }
+
+    // Health counters and LLR bytes, RE by RE in RE order
+    const int layers_out = cfg.ni > 0 ? cfg.ns : cfg.nt;
+    std::vector<int> bytes;
+    std::vector<bool> erased_bytes;
+    for (size_t n = 0; n < states.size(); n++) {
+      const ReState& st = states[n];
+      const QrOut& qr_out = groups[st.group];
+      const GroupInput& in = inputs[st.group];
+      bool group_first = n % kGroupRes == 0;
+      LlrOut out;
+      if (!st.erased) out = llr(st.result, cfg.llr_scale);
+
+      HealthEvent event;
+      event.nt = cfg.nt;
+      event.group = &qr_out;
+      event.group_first = group_first;
+      event.prb_first = in.prb_first && group_first;
+      event.header_taken = in.group_ok;
+      event.header_open = in.group_ok && all_erased;
+      event.sigma2 = in.sigma2;
+      event.sat_flag = in.sat_flag;
+      event.sample = st.sample;
+      event.erased = st.erased;
+      event.saturated = st.saturated;
+      event.result = st.erased ? nullptr : &st.result;
+      event.llr = &out;
+      event.park = st.voter ? &st.park : nullptr;
+      event.rerun = st.voter && !st.resume;
+      event.resume = st.voter && st.resume;
+      health_note_re(res, event);
+
+      // Back to original layer order
+      if (st.erased) res.erased_res++;
+      res.output_res++;
+      for (int l = 0; l < layers_out; l++) {
+        int level = 0;
+        while (level < cfg.nt - 1 && qr_out.perm[level] != l) level++;
+        for (int q = 0; q < mod_bits(cfg.mod[l]); q++) {
+          bytes.push_back(st.erased ? 0 : out.llr[level][q]);
+          erased_bytes.push_back(st.erased);
         }
       }
     }

@@ -8,6 +8,31 @@ package dsd_model_pkg;
     output bit [$bits(result_t)-1:0] result
   );
 
+  // One RE through any run of task_in.run; returns 1 with the park record of an
+  // extended run, and 0 with the result of any other run
+  import "DPI-C" function int dsd_model_engine_run(
+    input  bit [  $bits(task_t)-1:0] task_in,
+    output bit [$bits(result_t)-1:0] result,
+    output bit [  $bits(park_t)-1:0] park
+  );
+
+  // Decision of one interferer from its votes per modulation, V(m) in votes[m]
+  import "DPI-C" function int dsd_model_decide(
+    input bit [CAND_W-1:0] cand,
+    input bit [3:0][VOTE_W-1:0] votes,
+    input bit [VBIAS_W-1:0] vbias
+  );
+
+  // Stage-1 limit S1 of a run: 0 decided, 1 extended, 2 resume, 3 re-run
+  import "DPI-C" function int dsd_model_s1_limit(
+    input int kind,
+    input int t1,
+    input int cap,
+    input int nt,
+    input int ns,
+    input int visits_start
+  );
+
   // LLR bytes of one engine result, in level order
   import "DPI-C" function void dsd_model_llr(
     input bit [$bits(result_t)-1:0] result,
@@ -58,6 +83,33 @@ package dsd_model_pkg;
     output bit [127:0] status
   );
 
+  // Descriptors with NI > 0 are refused with FIELD_ERROR until this is called with 1;
+  // the setting survives dsd_model_reset
+  import "DPI-C" function void dsd_model_interference(input int enable);
+
+  // Classification groups of a completed job in stream order, -1 while it is not complete
+  import "DPI-C" function int dsd_model_cls_groups(input int job);
+
+  // One group of a completed job: symbol and first PRB from 0 within the job, window W,
+  // voters and the decision d_i of each interferer; returns 0 when there is no such group
+  import "DPI-C" function int dsd_model_cls_group(
+    input int job,
+    input int group,
+    output int symbol,
+    output int first_prb,
+    output int window,
+    output int voters,
+    output bit [NI_MAX-1:0][1:0] decision
+  );
+
+  // V_i(m) of one group, -1 when there is no such group
+  import "DPI-C" function int dsd_model_cls_votes(
+    input int job,
+    input int group,
+    input int interferer,
+    input int modulation
+  );
+
   // -1 when the job sends no packet
   import "DPI-C" function int dsd_model_out_beats(input int job);
   import "DPI-C" function void dsd_model_out_beat(
@@ -84,7 +136,7 @@ package dsd_model_pkg;
 
   // Returns 0 when the model's record layout differs from dsd_pkg
   function automatic bit dsd_model_layout_ok();
-    int expected  [7];
+    int expected  [11];
     bit ok = 1'b1;
     expected[0] = $bits(task_t);
     expected[1] = $bits(result_t);
@@ -93,7 +145,11 @@ package dsd_model_pkg;
     expected[4] = $bits(job_cfg_t);
     expected[5] = $bits(qr_out_t);
     expected[6] = $bits(rx_t);
-    for (int record = 0; record < 7; record++) begin
+    expected[7] = $bits(park_t);
+    expected[8] = $bits(cls_intake_t);
+    expected[9] = $bits(cls_decision_t);
+    expected[10] = $bits(rerun_t);
+    for (int record = 0; record < 11; record++) begin
       if (dsd_model_record_bits(record) != expected[record]) begin
         $display("dsd_model: record %0d is %0d bits in the model and %0d in dsd_pkg", record,
                  dsd_model_record_bits(record), expected[record]);

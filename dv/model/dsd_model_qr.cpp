@@ -81,6 +81,23 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
   const int ill = ill_cond & 0xFFFF;
   Sat sat;
 
+  // Interferer layers fold with their finest candidate and always take the modified order
+  const bool interference = cfg.ni > 0;
+  const bool modified = cfg.order_modified || interference;
+  int fold[kMaxLayers] = {};
+  for (int l = 0; l < n; l++) {
+    fold[l] = cfg.mod[l] & 3;
+    int i = l - cfg.ns;
+    if (interference && i >= 0 && i < std::min(cfg.ni, 2) && (cfg.cand[i] & 0xF) != 0) {
+      for (int m = 3; m >= 0; m--) {
+        if ((cfg.cand[i] >> m) & 1) {
+          fold[l] = m;
+          break;
+        }
+      }
+    }
+  }
+
   // Scaled channel
   int b = 15;
   for (int r = 0; r < kNumRx; r++) {
@@ -94,14 +111,14 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
   int e_mod[kMaxLayers] = {};
   int k0 = 3;
   for (int l = 0; l < n; l++) {
-    e_mod[l] = kExp[cfg.mod[l] & 3];
+    e_mod[l] = kExp[fold[l]];
     k0 = std::min(k0, e_mod[l]);
   }
   const int c = b + k0;
   Cplx hs[kNumRx][kMaxLayers];
   for (int r = 0; r < kNumRx; r++) {
     for (int l = 0; l < n; l++) {
-      int64_t abar = kAbar[cfg.mod[l] & 3];
+      int64_t abar = kAbar[fold[l]];
       int s = 16 + e_mod[l] - k0;
       hs[r][l].re = rnd(shl(group.h[r][l].re, b) * abar, s);
       hs[r][l].im = rnd(shl(group.h[r][l].im, b) * abar, s);
@@ -124,7 +141,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
   int64_t v[kMaxLayers] = {};
   int64_t peak = 0;
   for (int l = 0; l < n; l++) {
-    int64_t beta = kBeta[cfg.mod[l] & 3];
+    int64_t beta = kBeta[fold[l]];
     v[l] = shift_left(sigma2 * beta, 2 * c - 2 * e_mod[l] - 16);
     peak = std::max(peak, a[l][l].re + v[l]);
   }
@@ -156,7 +173,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
     int p = -1;
     for (int l = 0; l < n; l++) {
       if (!in_set[l]) continue;
-      if (cfg.order_modified && k < cfg.ns && l >= cfg.ns) continue;
+      if (modified && k < cfg.ns && l >= cfg.ns) continue;
       if (p < 0 || g[l][l].re < g[p][p].re) p = l;
     }
     // A modified order with NS outside 1 to NT leaves no candidate
@@ -166,7 +183,13 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
     out.perm[k] = p;
     in_set[p] = false;
 
-    if (256 * g[p][p].re <= (256 + int64_t(ill)) * vhat[p]) ill_hit = true;
+    // An interferer level that fails the test is dropped instead of erasing the group
+    if (256 * g[p][p].re <= (256 + int64_t(ill)) * vhat[p]) {
+      if (interference && k >= cfg.ns)
+        out.drop[k] = true;
+      else
+        ill_hit = true;
+    }
 
     d[k] = std::max<int64_t>(g[p][p].re, 1);
     delta[k] = g[p][p].re - vhat[p];
@@ -176,6 +199,10 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
 
     for (int j = 0; j < n; j++) {
       if (!in_set[j]) continue;
+      if (out.drop[k]) {
+        ubar[k][j] = Cplx();
+        continue;
+      }
       Cplx gpj = g_at(p, j);
       ubar[k][j].re = sat(rnd(gpj.re * q[k], 15 + e_lvl[k]), 22);
       ubar[k][j].im = sat(rnd(gpj.im * q[k], 15 + e_lvl[k]), 22);
@@ -218,9 +245,11 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
     out.factor[k] = int(std::min<int64_t>(rnd(d[k] * recip(m_delta), 20 + e_delta), 65535));
   }
 
-  // Filter
+  // Filter; a dropped row raises no flag
   Cplx e_row[kMaxLayers][kNumRx];
+  Sat dropped_sat;
   for (int k = 0; k < n; k++) {
+    Sat& row_sat = out.drop[k] ? dropped_sat : sat;
     for (int r = 0; r < kNumRx; r++) {
       Cplx sum;
       for (int j = 0; j < k; j++) {
@@ -229,8 +258,8 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
         sum.im += p.im;
       }
       Cplx h = conj(hs[r][out.perm[k]]);
-      e_row[k][r].re = sat(h.re - rnd(sum.re, 10), 18);
-      e_row[k][r].im = sat(h.im - rnd(sum.im, 10), 18);
+      e_row[k][r].re = row_sat(h.re - rnd(sum.re, 10), 18);
+      e_row[k][r].im = row_sat(h.im - rnd(sum.im, 10), 18);
     }
     Cplx pk[kNumRx];
     int64_t peak_p = 0;
@@ -246,13 +275,26 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
     for (int r = 0; r < kNumRx; r++) {
       // A long left shift saturates anyway, so it is cut short to stay in range
       int tt = std::max(t, -20);
-      out.filt[k][r].re = sat(rnd(pk[r].re, tt), 16);
-      out.filt[k][r].im = sat(rnd(pk[r].im, tt), 16);
+      out.filt[k][r].re = row_sat(rnd(pk[r].re, tt), 16);
+      out.filt[k][r].im = row_sat(rnd(pk[r].im, tt), 16);
     }
+  }
+
+  // Dropped levels leave the search
+  for (int k = 0; k < n; k++) {
+    if (!out.drop[k]) continue;
+    out.weight[k] = 0;
+    out.factor[k] = 0;
+    out.filt_exp[k] = 0;
+    for (int r = 0; r < kNumRx; r++) out.filt[k][r] = Cplx();
+    for (int j = 0; j < n; j++)
+      if (j != k) out.rbar[rbar_index(std::min(j, k), std::max(j, k))] = Cplx();
   }
 
   if (ill_hit) out.erase |= 1 << kEraseIllCond;
   if (sat.hit) out.erase |= 1 << kEraseNumeric;
+  if (out.erase != 0)
+    for (int k = 0; k < kMaxLayers; k++) out.drop[k] = false;
   return out;
 }
 

@@ -77,6 +77,15 @@ void visit_cplx(V& v, Cplx& c) {
   v.field(16, c.re, true);
 }
 
+// axis_pair_t [MAX_LAYERS-1:0], im above re
+template <class V>
+void visit_path(V& v, int* path_re, int* path_im) {
+  for (int k = kMaxLayers - 1; k >= 0; k--) {
+    v.field(4, path_im[k]);
+    v.field(4, path_re[k]);
+  }
+}
+
 template <class V>
 void visit_task(V& v, Task& t) {
   v.field(8, t.tag);
@@ -91,6 +100,17 @@ void visit_task(V& v, Task& t) {
   for (int i = kMaxLayers - 1; i >= 0; i--) v.field(4, t.b[i]);
   v.field(9, t.cap);
   v.field(16, t.lmax);
+  v.field(2, t.run);
+  for (int k = kMaxLayers - 1; k >= 0; k--) v.field(4, t.alphabet[k]);
+  for (int k = kMaxLayers - 1; k >= 0; k--) v.field(1, t.drop[k]);
+  v.field(3, t.ns);
+  v.field(8, t.s1_limit);
+  v.field(9, t.visits_start);
+  visit_path(v, t.path_re, t.path_im);
+  v.field(1, t.resume_s1_cap_hit);
+  v.field(4, t.cls_group);
+  for (int k = kMaxLayers - 1; k >= 0; k--) v.field(1, t.level_interferer[k]);
+  for (int k = kMaxLayers - 1; k >= 0; k--) v.field(1, t.level_index[k]);
 }
 
 template <class V>
@@ -107,6 +127,7 @@ void visit_result(V& v, Result& r) {
   v.field(1, r.s2_cap_hit);
   v.field(1, r.counter_beat_ml);
   v.field(9, r.prunes);
+  v.field(3, r.ns);
 }
 
 template <class V>
@@ -170,12 +191,54 @@ void visit_qr_out(V& v, QrOut& o) {
   for (int i = kNumRbar - 1; i >= 0; i--) visit_cplx(v, o.rbar[i]);
   for (int k = kMaxLayers - 1; k >= 0; k--) v.field(16, o.weight[k]);
   for (int k = kMaxLayers - 1; k >= 0; k--) v.field(16, o.factor[k]);
+  for (int k = kMaxLayers - 1; k >= 0; k--) v.field(1, o.drop[k]);
 }
 
 template <class V>
 void visit_rx(V& v, Rx& x) {
   v.field(1, x.slot);
   for (int r = kNumRx - 1; r >= 0; r--) visit_cplx(v, x.y[r]);
+}
+
+template <class V>
+void visit_park(V& v, Park& p) {
+  v.field(8, p.tag);
+  v.field(1, p.slot);
+  v.field(4, p.cls_group);
+  visit_path(v, p.path_re, p.path_im);
+  for (int i = kNiMax - 1; i >= 0; i--) {
+    v.field(1, p.vote[i].valid);
+    v.field(2, p.vote[i].mod);
+  }
+  v.field(9, p.visits);
+  v.field(1, p.s1_cap_hit);
+}
+
+template <class V>
+void visit_cls_intake(V& v, ClsIntake& c) {
+  v.field(4, c.cls_group);
+  v.field(1, c.slot);
+  v.field(1, c.open);
+  v.field(7, c.first_tag);
+  v.field(7, c.size);
+  v.field(1, c.abstain);
+}
+
+template <class V>
+void visit_cls_decision(V& v, ClsDecision& c) {
+  v.field(4, c.cls_group);
+  for (int i = kNiMax - 1; i >= 0; i--) v.field(2, c.decision[i]);
+}
+
+template <class V>
+void visit_rerun(V& v, Rerun& r) {
+  v.field(8, r.tag);
+  v.field(1, r.slot);
+  v.field(4, r.cls_group);
+  v.field(1, r.resume);
+  visit_path(v, r.path_re, r.path_im);
+  v.field(9, r.visits);
+  v.field(1, r.s1_cap_hit);
 }
 
 template <class T, void (*Visit)(Sizer&, T&)>
@@ -195,6 +258,10 @@ int group_bits() { return size_of<Group, visit_group<Sizer>>(); }
 int job_cfg_bits() { return size_of<JobCfg, visit_job_cfg<Sizer>>(); }
 int qr_out_bits() { return size_of<QrOut, visit_qr_out<Sizer>>(); }
 int rx_bits() { return size_of<Rx, visit_rx<Sizer>>(); }
+int park_bits() { return size_of<Park, visit_park<Sizer>>(); }
+int cls_intake_bits() { return size_of<ClsIntake, visit_cls_intake<Sizer>>(); }
+int cls_decision_bits() { return size_of<ClsDecision, visit_cls_decision<Sizer>>(); }
+int rerun_bits() { return size_of<Rerun, visit_rerun<Sizer>>(); }
 
 Task unpack_task(const uint32_t* bits) {
   Task t;
@@ -279,5 +346,23 @@ void pack_rx(const Rx& rx, uint32_t* bits) {
   Writer w{bits, rx_bits()};
   visit_rx(w, t);
 }
+
+#define DSD_RECORD_PACKING(Type, name)                  \
+  Type unpack_##name(const uint32_t* bits) {            \
+    Type t;                                             \
+    Reader r{bits, name##_bits()};                      \
+    visit_##name(r, t);                                 \
+    return t;                                           \
+  }                                                     \
+  void pack_##name(const Type& value, uint32_t* bits) { \
+    Type t = value;                                     \
+    Writer w{bits, name##_bits()};                      \
+    visit_##name(w, t);                                 \
+  }
+
+DSD_RECORD_PACKING(Park, park)
+DSD_RECORD_PACKING(ClsIntake, cls_intake)
+DSD_RECORD_PACKING(ClsDecision, cls_decision)
+DSD_RECORD_PACKING(Rerun, rerun)
 
 }  // namespace dsd

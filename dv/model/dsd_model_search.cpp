@@ -1,5 +1,6 @@
 // Node metric, child order, stage 1 and stage 2 of one RE
 #include <algorithm>
+#include <cmath>
 
 #include "dsd_model.h"
 
@@ -10,25 +11,49 @@ constexpr int kAxisCandMax = 4;
 constexpr int64_t kOrderTermMax = (int64_t(1) << 22) - 1;
 constexpr int64_t kShiftedMax = (int64_t(1) << 19) - 1;
 
-// Energy term ε per modulation, indexed by |v| / 2, in 2^-6
-constexpr int kEnergy[4][8] = {
-    {0},
-    {51, 0},
-    {73, 61, 37, 0},
-    {84, 81, 75, 66, 54, 39, 21, 0},
+// Energy term ε of modulation m against the top t, indexed [t][m][|v| / 2], in 2^-6
+constexpr int kEnergy[4][4][8] = {
+    {{0}},
+    {{26}, {51, 0}},
+    {{43}, {68, 17}, {73, 61, 37, 0}},
+    {{53}, {78, 27}, {83, 71, 47, 10}, {84, 81, 75, 66, 54, 39, 21, 0}},
 };
+
+// Coordinate X of modulation m on the grid M, indexed [M][m][|v| / 2], Q5.10
+constexpr int kPointX[4][4][4] = {
+    {},
+    {{2290}},
+    {{4693}, {2099, 6296}},
+    {{9441}, {4222, 12666}, {2060, 6180, 10301, 14421}},
+};
+
+// μ = round(2^15 α_M / α_m), indexed [M][m]
+constexpr int kCentreScale[4][4] = {
+    {0},
+    {14654},
+    {7151, 15989},
+    {3554, 7947, 16287},
+};
+
+constexpr double kAlphaSquareInverse[4] = {2, 10, 42, 170};
 
 int grid_value(int side, int index) { return 2 * index - side + 1; }
 
 int64_t clamp(int64_t v, int64_t lo, int64_t hi) { return std::min(std::max(v, lo), hi); }
 
-uint32_t axis_term(int64_t centre, int value) {
-  int64_t e = centre - int64_t(value) * (1 << kCoordFrac);
+int top_of(int alphabet) {
+  for (int m = kNumMods - 1; m >= 0; m--)
+    if ((alphabet >> m) & 1) return m;
+  return 0;
+}
+
+uint32_t axis_term(int64_t centre, int64_t coord) {
+  int64_t e = centre - coord;
   return uint32_t(std::min<int64_t>((e * e) >> 14, kDistanceMax));
 }
 
-uint32_t order_term(int64_t shifted, int value) {
-  int64_t e = shifted - int64_t(value) * (1 << kCoordFrac);
+uint32_t order_term(int64_t shifted, int64_t coord) {
+  int64_t e = shifted - coord;
   return uint32_t(std::min<int64_t>((e * e) >> 16, kOrderTermMax));
 }
 
@@ -36,11 +61,24 @@ uint32_t distance(uint32_t term_re, uint32_t term_im) {
   return std::min<uint32_t>(term_re + term_im, kDistanceMax);
 }
 
-// Node metric of grid point (index_re, index_im) at centre c
-uint32_t child_metric(uint32_t parent, const Cplx& c, int mod, int index_re, int index_im, int weight) {
-  int side = mod_side(mod);
-  uint32_t dist = distance(axis_term(c.re, grid_value(side, index_re)), axis_term(c.im, grid_value(side, index_im)));
-  uint64_t inc = ((uint64_t(dist) * uint64_t(weight)) >> 7) + uint64_t(energy(mod, index_re) + energy(mod, index_im));
+// Finer points than the grid lie outside the specification; they take the formula
+int64_t finer_point(int grid, int mod, int magnitude) {
+  double ratio = std::sqrt(kAlphaSquareInverse[grid & 3] / kAlphaSquareInverse[mod & 3]);
+  return int64_t(std::llround(magnitude * ratio * 1024.0));
+}
+
+int64_t centre_scale(int grid, int mod) {
+  if (mod < grid) return kCentreScale[grid & 3][mod & 3];
+  return int64_t(std::llround(32768.0 * std::sqrt(kAlphaSquareInverse[mod & 3] / kAlphaSquareInverse[grid & 3])));
+}
+
+// Node metric of point (index_re, index_im) of modulation mod at centre c
+uint32_t child_metric(uint32_t parent, const Cplx& c, int grid, int top, int mod, int index_re, int index_im,
+                      int weight) {
+  uint32_t dist = distance(axis_term(c.re, point_coord(grid, mod, index_re)),
+                           axis_term(c.im, point_coord(grid, mod, index_im)));
+  uint64_t inc = ((uint64_t(dist) * uint64_t(weight)) >> 7) +
+                 uint64_t(energy_term(top, mod, index_re) + energy_term(top, mod, index_im));
   return uint32_t(std::min<uint64_t>(uint64_t(parent) + inc, kMetricMax));
 }
 
@@ -48,22 +86,26 @@ int64_t shifted_centre(int64_t centre, int factor) {
   return clamp((centre * int64_t(factor)) >> 11, -kShiftedMax - 1, kShiftedMax);
 }
 
-// Zigzag from the nearest index to the shifted centre, the first min(L, 4) indices kept
+// Zigzag from the nearest index of modulation mod to the shifted centre, the
+// first min(L, 4) indices kept, with order terms in the level's units
 struct AxisSet {
   int count = 0;
   int index[kAxisCandMax] = {};
   uint32_t term[kAxisCandMax] = {};
 };
 
-AxisSet axis_set(int64_t shifted, int side) {
+AxisSet axis_set(int64_t shifted, int grid, int mod) {
   AxisSet set;
+  int side = mod_side(mod);
   int wanted = std::min(side, kAxisCandMax);
-  int a0 = int(clamp((shifted + int64_t(side) * 1024) >> 11, 0, side - 1));
-  bool up_first = shifted >= int64_t(grid_value(side, a0)) * 1024;
+  int64_t on_grid = shifted;
+  if (mod != grid) on_grid = ((shifted >> 4) * centre_scale(grid, mod)) >> 11;
+  int a0 = int(clamp((on_grid + int64_t(side) * 1024) >> 11, 0, side - 1));
+  bool up_first = shifted >= point_coord(grid, mod, a0);
   auto add = [&](int a) {
     if (a < 0 || a >= side || set.count >= wanted) return;
     set.index[set.count] = a;
-    set.term[set.count] = order_term(shifted, grid_value(side, a));
+    set.term[set.count] = order_term(shifted, point_coord(grid, mod, a));
     set.count++;
   };
   add(a0);
@@ -74,80 +116,213 @@ AxisSet axis_set(int64_t shifted, int side) {
   return set;
 }
 
-// Exact order by D' over the K x K cells, one pointer per row
-struct Level {
-  Cplx centre;
+// Exact order by D' over the K x K cells of one modulation, one pointer per row
+struct Enumerator {
+  int mod = 0;
   AxisSet re;
   AxisSet im;
   int next[kAxisCandMax] = {};
 
-  void enter(const Cplx& c, int mod, int factor) {
-    centre = c;
-    re = axis_set(shifted_centre(c.re, factor), mod_side(mod));
-    im = axis_set(shifted_centre(c.im, factor), mod_side(mod));
-    std::fill(next, next + kAxisCandMax, 0);
-  }
-
-  bool take(int& index_re, int& index_im) {
+  bool head(int& row, uint32_t& order) const {
     int k = re.count;
-    int best = -1;
-    uint32_t best_order = 0;
+    row = -1;
     for (int i = 0; i < k; i++) {
       bool eligible = next[i] < k && (i == 0 || next[i - 1] > next[i]);
       if (!eligible) continue;
       uint32_t d = re.term[i] + im.term[next[i]];
-      if (best < 0 || d < best_order) {
-        best = i;
-        best_order = d;
+      if (row < 0 || d < order) {
+        row = i;
+        order = d;
+      }
+    }
+    return row >= 0;
+  }
+};
+
+// One enumerator per modulation of the alphabet; the smallest head goes next,
+// the lower-order modulation on a tie
+struct Level {
+  Cplx centre;
+  int count = 0;
+  Enumerator enumerators[kNumMods];
+
+  void enter(const Cplx& c, int grid, int alphabet, int factor) {
+    centre = c;
+    int64_t shifted_re = shifted_centre(c.re, factor);
+    int64_t shifted_im = shifted_centre(c.im, factor);
+    count = 0;
+    for (int m = 0; m < kNumMods; m++) {
+      if (!((alphabet >> m) & 1)) continue;
+      Enumerator& e = enumerators[count++];
+      e = Enumerator();
+      e.mod = m;
+      e.re = axis_set(shifted_re, grid, m);
+      e.im = axis_set(shifted_im, grid, m);
+    }
+  }
+
+  bool take(int& mod, int& index_re, int& index_im, uint32_t* order_out = nullptr) {
+    int best = -1;
+    int best_row = 0;
+    uint32_t best_order = 0;
+    for (int n = 0; n < count; n++) {
+      int row = 0;
+      uint32_t order = 0;
+      if (!enumerators[n].head(row, order)) continue;
+      if (best < 0 || order < best_order) {
+        best = n;
+        best_row = row;
+        best_order = order;
       }
     }
     if (best < 0) return false;
-    index_re = re.index[best];
-    index_im = im.index[next[best]];
-    next[best]++;
+    Enumerator& e = enumerators[best];
+    if (order_out) *order_out = best_order;
+    mod = e.mod;
+    index_re = e.re.index[best_row];
+    index_im = e.im.index[e.next[best_row]];
+    e.next[best_row]++;
     return true;
   }
 };
 
-// Centre of level k below the path held in index_re/index_im for levels above k
-Cplx centre_of(const Task& task, int k, const int* index_re, const int* index_im) {
-  int64_t acc_re = task.ybar[k].re;
-  int64_t acc_im = task.ybar[k].im;
+// A plain task written before the interference fields has ns = 0
+Task with_defaults(const Task& in) {
+  Task t = in;
+  if (t.ns != 0) return t;
+  t.ns = t.nt;
+  t.run = kRunDecided;
+  t.s1_limit = t.t1;
+  t.visits_start = 0;
+  for (int k = 0; k < kMaxLayers; k++) {
+    t.alphabet[k] = 1 << (t.level_mod[k] & 3);
+    t.drop[k] = false;
+    t.level_interferer[k] = false;
+  }
+  return t;
+}
+
+// Centre of level k below the path held in mod/index for levels above k
+Cplx centre_of(const Task& task, int k, const int* mod, const int* index_re, const int* index_im) {
+  int64_t sum_re = 0;
+  int64_t sum_im = 0;
   for (int j = k + 1; j < task.nt; j++) {
-    int side_j = mod_side(task.level_mod[j]);
-    int64_t xr = grid_value(side_j, index_re[j]);
-    int64_t xi = grid_value(side_j, index_im[j]);
+    if (task.drop[j]) continue;
+    int grid = task.level_mod[j];
+    int64_t xr = point_coord(grid, mod[j], index_re[j]);
+    int64_t xi = point_coord(grid, mod[j], index_im[j]);
     const Cplx& r = task.rbar[rbar_index(k, j)];
-    acc_re -= r.re * xr - r.im * xi;
-    acc_im -= r.re * xi + r.im * xr;
+    sum_re += r.re * xr - r.im * xi;
+    sum_im += r.re * xi + r.im * xr;
   }
   int64_t reach = (mod_side(task.level_mod[k]) + 8) * 1024;
   Cplx c;
-  c.re = clamp(acc_re, -reach, reach - 1);
-  c.im = clamp(acc_im, -reach, reach - 1);
+  c.re = clamp(task.ybar[k].re - (sum_re >> kCoordFrac), -reach, reach - 1);
+  c.im = clamp(task.ybar[k].im - (sum_im >> kCoordFrac), -reach, reach - 1);
   return c;
 }
 
-void log_visit(SearchTrace& tr, int stage, int k, int index_re, int index_im, const Cplx& c, uint32_t parent,
-               uint32_t metric) {
+void log_visit(SearchTrace& tr, int stage, int k, int mod, int index_re, int index_im, const Cplx& c,
+               uint32_t parent, uint32_t metric) {
   if (!tr.log_nodes) return;
-  tr.nodes.push_back(NodeVisit{stage, k, index_re, index_im, c, parent, metric});
+  tr.nodes.push_back(NodeVisit{stage, k, index_re, index_im, c, parent, metric, mod});
 }
+
+// Levels of the tree: nearest level above or below that is not dropped
+struct Tree {
+  int nt = 0;
+  int top = -1;
+  int up[kMaxLayers] = {};
+  int down[kMaxLayers] = {};
+
+  explicit Tree(const Task& t) : nt(t.nt) {
+    int above = nt;
+    for (int k = nt - 1; k >= 0; k--) {
+      up[k] = above;
+      if (!t.drop[k]) {
+        if (top < 0) top = k;
+        above = k;
+      }
+    }
+    int below = -1;
+    for (int k = 0; k < nt; k++) {
+      down[k] = below;
+      if (!t.drop[k]) below = k;
+    }
+  }
+};
 
 }  // namespace
 
-int energy(int mod, int index) {
-  int side = mod_side(mod);
-  int value = grid_value(side, index);
-  return kEnergy[mod & 3][(value < 0 ? -value : value) / 2];
+int64_t point_coord(int grid, int mod, int index) {
+  int value = grid_value(mod_side(mod), index);
+  if (mod == grid) return int64_t(value) * (1 << kCoordFrac);
+  int magnitude = value < 0 ? -value : value;
+  int64_t x = mod < grid ? kPointX[grid & 3][mod & 3][magnitude / 2] : finer_point(grid, mod, magnitude);
+  return value < 0 ? -x : x;
 }
 
-Result engine(const Task& task, SearchTrace* trace) {
-  Result result;
+int energy_term(int top, int mod, int index) {
+  int value = grid_value(mod_side(mod), index);
+  int magnitude = value < 0 ? -value : value;
+  if (mod > top) return 0;
+  return kEnergy[top & 3][mod & 3][magnitude / 2];
+}
+
+int energy(int mod, int index) { return energy_term(mod, mod, index); }
+
+int centre_scale_of(int grid, int mod) { return int(centre_scale(grid, mod)); }
+
+std::vector<Child> level_children(const Cplx& centre, int grid, int alphabet, int factor, int weight) {
+  std::vector<Child> list;
+  Level level;
+  level.enter(centre, grid, alphabet, factor);
+  const int top = top_of(alphabet);
+  Child c;
+  while (level.take(c.mod, c.index_re, c.index_im, &c.order)) {
+    c.distance = distance(axis_term(centre.re, point_coord(grid, c.mod, c.index_re)),
+                          axis_term(centre.im, point_coord(grid, c.mod, c.index_im)));
+    c.energy = energy_term(top, c.mod, c.index_re) + energy_term(top, c.mod, c.index_im);
+    c.increment = child_metric(0, centre, grid, top, c.mod, c.index_re, c.index_im, weight);
+    list.push_back(c);
+  }
+  return list;
+}
+
+int run_s1_limit(int kind, int t1, int cap, int nt, int ns, int u) {
+  switch (kind) {
+    case kKindExtended: return std::min(t1, cap - nt);
+    case kKindRerun: return std::max(nt, std::min(t1, cap - u - ns * (ns + 1) / 2));
+    case kKindResume: return 0;
+    default: return t1;
+  }
+}
+
+int decide(int cand, const int votes[kNumMods], int vbias) {
+  int lowest = 0;
+  while (lowest < kNumMods && !((cand >> lowest) & 1)) lowest++;
+  if (lowest == kNumMods) return 0;
+  for (int m = kNumMods - 1; m > lowest; m--)
+    if (((cand >> m) & 1) && int64_t(votes[lowest]) + vbias < int64_t(votes[m])) return m;
+  return lowest;
+}
+
+EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
+  EngineOut out;
+  const Task task = with_defaults(task_in);
+  Result& result = out.result;
   result.tag = task.tag;
   result.slot = task.slot;
   result.nt = task.nt;
+  result.ns = task_in.ns;
   for (int k = 0; k < kMaxLayers; k++) result.level_mod[k] = task.level_mod[k];
+  const bool extended = task.run == kRunExtended;
+  const bool resume = task.run == kRunResume;
+  out.parked = extended;
+  Park& park = out.park;
+  park.tag = task.tag;
+  park.slot = task.slot;
+  park.cls_group = task.cls_group;
 
   SearchTrace local;
   SearchTrace& tr = trace ? *trace : local;
@@ -156,95 +331,150 @@ Result engine(const Task& task, SearchTrace* trace) {
   tr.log_nodes = log_nodes;
 
   const int nt = task.nt;
-  if (nt < 1 || nt > kMaxLayers) return result;
-
-  // Stage 1
-  Level levels[kMaxLayers];
+  if (nt < 1 || nt > kMaxLayers) return out;
+  const int ns = std::min(std::max(task.ns, 0), nt);
+  const Tree tree(task);
+  if (tree.top < 0) return out;
+  const int u = task.visits_start;
+  int visits = 0;  // own visits of this run
+  int path_mod[kMaxLayers] = {};
   int path_re[kMaxLayers] = {};
   int path_im[kMaxLayers] = {};
   uint32_t pm[kMaxLayers + 1] = {};
-  const int limit = std::min(task.t1, task.cap);
-  int visits = 0;
+  Level levels[kMaxLayers];
   bool have_leaf = false;
-  bool stopped = false;
   uint32_t radius = 0;
 
-  int k = nt - 1;
-  levels[k].enter(centre_of(task, k, path_re, path_im), task.level_mod[k], task.factor[k]);
-  while (visits < limit) {
-    int ir = 0;
-    int ii = 0;
-    if (!levels[k].take(ir, ii)) {
-      if (k == nt - 1) {
-        stopped = true;
-        break;
-      }
-      k++;
-      continue;
+  // The best path, its metrics after every level and its centres
+  auto record = [&](uint32_t leaf_metric) {
+    radius = leaf_metric;
+    have_leaf = true;
+    tr.metric[nt] = 0;
+    for (int j = nt - 1; j >= 0; j--) {
+      tr.mod[j] = path_mod[j];
+      tr.index_re[j] = path_re[j];
+      tr.index_im[j] = path_im[j];
+      tr.centre[j] = levels[j].centre;
+      if (task.drop[j])
+        tr.metric[j] = tr.metric[j + 1];
+      else
+        tr.metric[j] = j == 0 ? leaf_metric : pm[j];
     }
-    visits++;
-    uint32_t m = child_metric(pm[k + 1], levels[k].centre, task.level_mod[k], ir, ii, task.weight[k]);
-    log_visit(tr, 1, k, ir, ii, levels[k].centre, pm[k + 1], m);
-    if (have_leaf && m >= radius) {
-      if (k == nt - 1) {
-        stopped = true;
-        break;
-      }
-      k++;
-      continue;
+  };
+
+  if (resume) {
+    // The parked path again, one visit per level, no radius test
+    for (int k = tree.top; k >= 0; k = tree.down[k]) {
+      path_mod[k] = top_of(task.alphabet[k]);
+      path_re[k] = task.path_re[k];
+      path_im[k] = task.path_im[k];
     }
-    if (k == 0) {
-      radius = m;
-      have_leaf = true;
-      for (int j = 1; j < nt; j++) {
-        tr.index_re[j] = path_re[j];
-        tr.index_im[j] = path_im[j];
-        tr.metric[j] = pm[j];
-      }
-      tr.index_re[0] = ir;
-      tr.index_im[0] = ii;
-      tr.metric[0] = m;
-      tr.metric[nt] = 0;
-      for (int j = 0; j < nt; j++) tr.centre[j] = levels[j].centre;
-      if (nt == 1) {
-        stopped = true;
-        break;
-      }
-      k = 1;
-      continue;
+    for (int k = tree.top; k >= 0; k = tree.down[k]) {
+      levels[k].centre = centre_of(task, k, path_mod, path_re, path_im);
+      visits++;
+      uint32_t parent = pm[tree.up[k]];
+      pm[k] = child_metric(parent, levels[k].centre, task.level_mod[k], top_of(task.alphabet[k]), path_mod[k],
+                           path_re[k], path_im[k], task.weight[k]);
+      log_visit(tr, 1, k, path_mod[k], path_re[k], path_im[k], levels[k].centre, parent, pm[k]);
     }
-    path_re[k] = ir;
-    path_im[k] = ii;
-    pm[k] = m;
-    k--;
-    levels[k].enter(centre_of(task, k, path_re, path_im), task.level_mod[k], task.factor[k]);
+    record(pm[0]);
+    result.s1_cap_hit = task.resume_s1_cap_hit;
+  } else {
+    // Stage 1
+    const int limit = std::max(0, std::min(task.s1_limit, task.cap - u));
+    bool stopped = false;
+    int k = tree.top;
+    levels[k].enter(centre_of(task, k, path_mod, path_re, path_im), task.level_mod[k], task.alphabet[k],
+                    task.factor[k]);
+    while (visits < limit) {
+      int mod = 0;
+      int ir = 0;
+      int ii = 0;
+      if (!levels[k].take(mod, ir, ii)) {
+        if (k == tree.top) {
+          stopped = true;
+          break;
+        }
+        k = tree.up[k];
+        continue;
+      }
+      visits++;
+      uint32_t parent = pm[tree.up[k]];
+      uint32_t m = child_metric(parent, levels[k].centre, task.level_mod[k], top_of(task.alphabet[k]), mod, ir, ii,
+                                task.weight[k]);
+      log_visit(tr, 1, k, mod, ir, ii, levels[k].centre, parent, m);
+      if (have_leaf && m >= radius) {
+        if (k == tree.top) {
+          stopped = true;
+          break;
+        }
+        k = tree.up[k];
+        continue;
+      }
+      path_mod[k] = mod;
+      path_re[k] = ir;
+      path_im[k] = ii;
+      if (k == 0) {
+        record(m);
+        if (tree.top == 0) {
+          stopped = true;
+          break;
+        }
+        k = tree.up[0];
+        continue;
+      }
+      pm[k] = m;
+      k = tree.down[k];
+      levels[k].enter(centre_of(task, k, path_mod, path_re, path_im), task.level_mod[k], task.alphabet[k],
+                      task.factor[k]);
+    }
+    result.s1_cap_hit = !stopped;
   }
-  result.s1_cap_hit = !stopped;
   tr.have_leaf = have_leaf;
   tr.d_ml = radius;
   tr.s1_visits = visits;
 
-  // A cap below NT leaves no leaf, which the field checks rule out
+  // Park record of an extended run
+  if (extended) {
+    park.visits = u + visits;
+    park.s1_cap_hit = result.s1_cap_hit;
+    if (have_leaf) {
+      for (int j = 0; j < nt; j++) {
+        if (task.drop[j]) continue;
+        park.path_re[j] = tr.index_re[j];
+        park.path_im[j] = tr.index_im[j];
+        if (task.level_interferer[j]) {
+          Vote& v = park.vote[task.level_index[j] & 1];
+          v.valid = true;
+          v.mod = tr.mod[j];
+        }
+      }
+    }
+    result.visits = u + visits;
+    return out;
+  }
+
+  // A cap below the levels leaves no leaf, which the field checks rule out
   if (!have_leaf) {
-    result.visits = visits;
-    return result;
+    result.visits = u + visits;
+    return out;
   }
 
   int best_label[kMaxLayers] = {};
-  for (int j = 0; j < nt; j++)
+  for (int j = 0; j < ns; j++)
     best_label[j] = label_of_indices(task.level_mod[j], tr.index_re[j], tr.index_im[j]);
 
-  // Stage 2
+  // Stage 2 over the desired levels
   const uint32_t d_ml = radius;
   const uint32_t thr = uint32_t(std::min<uint64_t>(uint64_t(d_ml) + uint64_t(task.lmax), kMetricMax));
   uint32_t mu[kMaxLayers][kBitsMax] = {};
   bool touched[kMaxLayers][kBitsMax] = {};
 
   bool budget_out = false;
-  for (int i = 1; i <= nt && !budget_out; i++) {
+  for (int i = nt - ns + 1; i <= nt && !budget_out; i++) {
     int lk = nt - i;
+    if (task.drop[lk]) continue;
     int mod = task.level_mod[lk];
-    int side = mod_side(mod);
     int q_count = mod_bits(mod);
     const Cplx& c_hat = tr.centre[lk];
     int64_t shifted_re = shifted_centre(c_hat.re, task.factor[lk]);
@@ -263,7 +493,7 @@ Result engine(const Task& task, SearchTrace* trace) {
       int ir = 0;
       int ii = 0;
       indices_of_label(mod, flipped, ir, ii);
-      uint32_t score = order_term(shifted_re, grid_value(side, ir)) + order_term(shifted_im, grid_value(side, ii));
+      uint32_t score = order_term(shifted_re, point_coord(mod, mod, ir)) + order_term(shifted_im, point_coord(mod, mod, ii));
       cands[q] = Candidate{score, q, ir, ii};
     }
     for (int a = 1; a < q_count; a++) {
@@ -280,15 +510,16 @@ Result engine(const Task& task, SearchTrace* trace) {
 
     // Counter paths
     for (int n = 0; n < kept; n++) {
-      if (visits >= task.cap) {
+      if (u + visits >= task.cap) {
         result.s2_cap_hit = true;
         budget_out = true;
         break;
       }
       visits++;
       tr.counter_paths++;
-      uint32_t m = child_metric(tr.metric[lk + 1], c_hat, mod, cands[n].index_re, cands[n].index_im, task.weight[lk]);
-      log_visit(tr, 2, lk, cands[n].index_re, cands[n].index_im, c_hat, tr.metric[lk + 1], m);
+      uint32_t m = child_metric(tr.metric[lk + 1], c_hat, mod, mod, mod, cands[n].index_re, cands[n].index_im,
+                                task.weight[lk]);
+      log_visit(tr, 2, lk, mod, cands[n].index_re, cands[n].index_im, c_hat, tr.metric[lk + 1], m);
       if (m >= thr) {
         result.prunes++;
         continue;
@@ -303,20 +534,20 @@ Result engine(const Task& task, SearchTrace* trace) {
       cp_im[lk] = cands[n].index_im;
 
       bool abandoned = false;
-      for (int j = lk - 1; j >= 0; j--) {
-        Cplx c = centre_of(task, j, cp_re, cp_im);
-        int side_j = mod_side(task.level_mod[j]);
-        AxisSet re = axis_set(shifted_centre(c.re, task.factor[j]), side_j);
-        AxisSet im = axis_set(shifted_centre(c.im, task.factor[j]), side_j);
-        if (visits >= task.cap) {
+      for (int j = tree.down[lk]; j >= 0; j = tree.down[j]) {
+        Cplx c = centre_of(task, j, tr.mod, cp_re, cp_im);
+        int mod_j = task.level_mod[j];
+        AxisSet re = axis_set(shifted_centre(c.re, task.factor[j]), mod_j, mod_j);
+        AxisSet im = axis_set(shifted_centre(c.im, task.factor[j]), mod_j, mod_j);
+        if (u + visits >= task.cap) {
           result.s2_cap_hit = true;
           budget_out = true;
           break;
         }
         visits++;
         uint32_t parent = m;
-        m = child_metric(parent, c, task.level_mod[j], re.index[0], im.index[0], task.weight[j]);
-        log_visit(tr, 2, j, re.index[0], im.index[0], c, parent, m);
+        m = child_metric(parent, c, mod_j, mod_j, mod_j, re.index[0], im.index[0], task.weight[j]);
+        log_visit(tr, 2, j, mod_j, re.index[0], im.index[0], c, parent, m);
         if (m >= thr) {
           result.prunes++;
           abandoned = true;
@@ -331,7 +562,7 @@ Result engine(const Task& task, SearchTrace* trace) {
       // Finished path
       tr.finished_paths++;
       if (m < d_ml) result.counter_beat_ml = true;
-      for (int j = 0; j < nt; j++) {
+      for (int j = 0; j < ns; j++) {
         int label = label_of_indices(task.level_mod[j], cp_re[j], cp_im[j]);
         int diff = label ^ best_label[j];
         for (int q = 0; q < mod_bits(task.level_mod[j]); q++) {
@@ -345,8 +576,8 @@ Result engine(const Task& task, SearchTrace* trace) {
   tr.s2_visits = visits - tr.s1_visits;
 
   // Result
-  result.visits = visits;
-  for (int j = 0; j < nt; j++) {
+  result.visits = u + visits;
+  for (int j = 0; j < ns; j++) {
     result.label[j] = best_label[j];
     for (int q = 0; q < mod_bits(task.level_mod[j]); q++) {
       if (!touched[j][q])
@@ -355,7 +586,21 @@ Result engine(const Task& task, SearchTrace* trace) {
         result.delta[j][q] = mu[j][q] > d_ml ? int(mu[j][q] - d_ml) : 0;
     }
   }
-  return result;
+  return out;
+}
+
+Result engine(const Task& task, SearchTrace* trace) {
+  EngineOut out = run_engine(task, trace);
+  if (!out.parked) return out.result;
+  Result empty;
+  empty.tag = out.result.tag;
+  empty.slot = out.result.slot;
+  empty.nt = out.result.nt;
+  empty.ns = out.result.ns;
+  for (int k = 0; k < kMaxLayers; k++) empty.level_mod[k] = out.result.level_mod[k];
+  empty.visits = out.result.visits;
+  empty.s1_cap_hit = out.result.s1_cap_hit;
+  return empty;
 }
 
 LlrOut llr(const Result& result, int llr_scale) {
@@ -363,7 +608,8 @@ LlrOut llr(const Result& result, int llr_scale) {
   out.tag = result.tag;
   out.erase = false;
   int nt = std::min(std::max(result.nt, 0), kMaxLayers);
-  for (int k = 0; k < nt; k++) {
+  int levels = result.ns == 0 ? nt : std::min(result.ns, nt);
+  for (int k = 0; k < levels; k++) {
     for (int q = 0; q < mod_bits(result.level_mod[k]); q++) {
       uint64_t scaled = (uint64_t(result.delta[k][q]) * uint64_t(llr_scale) + 512) >> 10;
       int mag = int(std::min<uint64_t>(scaled, kLlrMagMax));

@@ -113,6 +113,72 @@ module tb_dsd_model;
     expect_equal(result.label[0], 0, "first child around a zero shifted centre");
   endtask
 
+  // An interferer over {QPSK, 16-QAM} on the root at c = (1.30, -0.40) above a QPSK level
+  // centred on (+1, +1): the extended run parks a 16-QAM vote after three visits (the second
+  // root child fails the radius), and the resume takes two more and one counter path
+  task automatic check_interference();
+    task_t task_in;
+    result_t result;
+    park_t park;
+    bit [3:0][VOTE_W-1:0] votes;
+
+    task_in = '0;
+    task_in.tag = '{gen: 1'b0, index: 7'd9};
+    task_in.nt = 3'd2;
+    task_in.ns = 3'd1;
+    task_in.level_mod = {MOD_QPSK, MOD_QPSK, MOD_16QAM, MOD_QPSK};
+    task_in.alphabet[0] = 4'b0001;
+    task_in.alphabet[1] = 4'b0011;
+    task_in.level_interferer[1] = 1'b1;
+    task_in.ybar[1] = '{im: -16'sd410, re: 16'sd1331};
+    task_in.ybar[0] = '{im: 16'sd1024, re: 16'sd1024};
+    task_in.weight[0] = 16'd128;
+    task_in.weight[1] = 16'd64;
+    task_in.factor[0] = 16'd2048;
+    task_in.factor[1] = 16'd2560;
+    task_in.t1 = 8'd20;
+    task_in.b[1] = 4'd1;
+    task_in.cap = 9'd21;
+    task_in.lmax = 16'd640;
+    task_in.run = RUN_EXTENDED;
+    task_in.s1_limit = 8'(dsd_model_s1_limit(1, 20, 21, 2, 1, 0));
+    task_in.cls_group = 4'd5;
+    expect_equal(task_in.s1_limit, 19, "extended S1");
+    expect_equal(dsd_model_engine_run(task_in, result, park), 1, "extended run parks");
+    expect_equal(park.tag, {1'b0, 7'd9}, "park tag");
+    expect_equal(park.cls_group, 5, "park group");
+    expect_equal(park.vote[0].valid, 1, "vote of interferer 0");
+    expect_equal(park.vote[0].modulation, MOD_16QAM, "16-QAM vote");
+    expect_equal(park.vote[1].valid, 0, "no second interferer");
+    expect_equal(park.path[1].re, 2, "parked I index");
+    expect_equal(park.path[1].im, 1, "parked Q index");
+    expect_equal(park.visits, 3, "parked visits");
+    expect_equal(park.s1_cap_hit, 0, "parked cap flag");
+
+    task_in.run = RUN_RESUME;
+    task_in.alphabet[1] = 4'b0010;
+    task_in.path = park.path;
+    task_in.visits_start = park.visits;
+    task_in.resume_s1_cap_hit = park.s1_cap_hit;
+    expect_equal(dsd_model_engine_run(task_in, result, park), 0, "resume returns a result");
+    expect_equal(result.visits, 6, "resume visits");
+    expect_equal(result.ns, 1, "result ns");
+    expect_equal(result.label[0], 0, "desired label");
+    expect_equal(result.label[1], 0, "interferer label");
+    expect_equal(result.delta[1][0], 0, "interferer delta");
+
+    votes = '0;
+    votes[0] = 7'd2;
+    votes[1] = 7'd9;
+    votes[2] = 7'd5;
+    expect_equal(dsd_model_decide(4'b0111, votes, 8'd6), MOD_16QAM, "three-candidate decision");
+    votes = '0;
+    votes[0] = 7'd5;
+    votes[1] = 7'd11;
+    expect_equal(dsd_model_decide(4'b0011, votes, 8'd6), MOD_QPSK, "tie decides the lower order");
+    expect_equal(dsd_model_s1_limit(3, 20, 32, 4, 2, 20), 9, "re-run S1");
+  endtask
+
   // Filter of level k picks antenna k at 2^k with a shift of k
   task automatic check_rotate();
     qr_out_t group;
@@ -287,6 +353,75 @@ module tb_dsd_model;
     expect_equal(dsd_model_health(2, -1, 0, low, high), 0, "health of no third job");
   endtask
 
+  // One NI = 1 job whose interferer column is zero: every level is dropped, the window
+  // abstains and the group decides QPSK, its lowest candidate
+  task automatic check_interference_job();
+    bit [DESC_W-1:0] desc;
+    bit [AXIS_W-1:0] data;
+    bit [127:0] status;
+    bit [NI_MAX-1:0][1:0] decision;
+    int symbol;
+    int first_prb;
+    int window;
+    int voters;
+    longint low;
+    longint high;
+
+    dsd_model_reset();
+    desc = '0;
+    desc[15:0] = 16'h0200;
+    desc[34:32] = 3'd2;
+    desc[38:36] = 3'd1;
+    desc[41:40] = 2'd1;
+    desc[59:56] = 4'b0011;
+    desc[71:68] = 4'd1;
+    desc[89:81] = 9'd1;
+    desc[103:96] = 8'd4;
+    desc[111:108] = 4'd2;
+    desc[127:120] = 8'h10;
+    desc[143:128] = 16'd640;
+    desc[151:144] = 8'd16;
+    desc[159:152] = 8'd6;
+    desc[168:160] = 9'd1;
+    dsd_model_push_desc(desc);
+    dsd_model_interference(1);
+    desc[15:0] = 16'h0201;
+    dsd_model_push_desc(desc);
+    dsd_model_interference(0);
+    for (int job = 0; job < 2; job++) begin
+      data = '0;
+      data[31:0] = 32'd1000;
+      data[63:48] = 16'h0200 + 16'(job);
+      dsd_model_push_chan(data, 1'b0, 2'b11);
+      for (int beat = 0; beat < 12; beat++) begin
+        data = '0;
+        if (beat % 4 == 0) data[15:0] = 16'sd1000;
+        dsd_model_push_chan(data, beat == 11, 2'b00);
+      end
+      for (int re = 0; re < 12; re++) begin
+        data = '0;
+        data[15:0] = re[0] ? -16'sd707 : 16'sd707;
+        data[31:16] = 16'sd707;
+        dsd_model_push_rx(data, re == 11, re == 0 ? {16'h0200 + 16'(job), 1'b1} : 17'd0);
+      end
+    end
+    expect_equal(dsd_model_run(), 2, "interference jobs completed");
+    expect_equal(dsd_model_job_status(0, status), 1 << STATUS_FIELD_ERROR, "NI = 1 refused with the switch off");
+    expect_equal(dsd_model_cls_groups(0), 0, "no group in a refused job");
+    expect_equal(dsd_model_job_status(1, status), 1 << STATUS_OK, "NI = 1 taken with the switch on");
+    expect_equal(dsd_model_out_beats(1), 2, "two QPSK LLRs per RE");
+    expect_equal(dsd_model_cls_groups(1), 1, "one group");
+    expect_equal(dsd_model_cls_group(1, 0, symbol, first_prb, window, voters, decision), 1, "group 0");
+    expect_equal(window, 12, "window of one PRB");
+    expect_equal(voters, 0, "no voter beside a dropped interferer");
+    expect_equal(decision[0], MOD_QPSK, "no votes decide QPSK");
+    expect_equal(dsd_model_cls_votes(1, 0, 0, 0), 0, "no QPSK vote");
+    void'(dsd_model_health(1, -1, 29, low, high));
+    expect_equal(low, 3, "DROPPED_LEVELS");
+    void'(dsd_model_health(1, -1, 10, low, high));
+    expect_equal(low, 12, "DETECTED_RES of the interference job");
+  endtask
+
   initial begin
     if (!dsd_model_layout_ok()) begin
       $error("model record layout differs from dsd_pkg");
@@ -295,9 +430,11 @@ module tb_dsd_model;
     check_engine_and_llr();
     check_engine_triangle();
     check_engine_energy();
+    check_interference();
     check_rotate();
     check_qr();
     check_jobs();
+    check_interference_job();
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d checks failed", errors);
     $finish;

@@ -36,5 +36,6 @@ dsd::Task random_task(std::mt19937& rng, int nt, int mod_max, int weight_max);
 void test_search(std::mt19937& rng);
 void test_jobs(std::mt19937& rng);
 void test_health(std::mt19937& rng);
+void test_interference(std::mt19937& rng);
 
 #endif

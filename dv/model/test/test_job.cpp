@@ -555,6 +555,252 @@ void test_empty_rejected(std::mt19937& rng) {
   }
 }
 
+// Descriptor checks with NI > 0, with the block's switch set and not set
+void test_interference_checks() {
+  Desc good;
+  good.nt = 4;
+  good.ns = 2;
+  good.ni = 2;
+  good.cand[0] = 0x3;
+  good.cand[1] = 0x6;
+  auto decode = [](const Desc& d, bool on) {
+    uint32_t w[16];
+    d.words(w);
+    return decode_descriptor(w, on);
+  };
+  check(decode(good, false).reject, "NI > 0 accepted while the switch is off");
+  JobCfg cfg = decode(good, true);
+  check(!cfg.reject, "a good interference descriptor is rejected");
+  check(cfg.order_modified, "interference job without the modified order");
+  check(cfg.t2 == 4 * 2 + 4 * 1 && cfg.cap == 20 + 12, "T2 over the desired levels only");
+  auto bad = [&](auto change, const char* what) {
+    Desc d = good;
+    change(d);
+    check(decode(d, true).reject, std::string("interference descriptor accepted with ") + what);
+  };
+  auto fine = [&](auto change, const char* what) {
+    Desc d = good;
+    change(d);
+    check(!decode(d, true).reject, std::string("interference descriptor rejected with ") + what);
+  };
+  bad([](Desc& d) { d.cand[0] = 0x4; }, "one candidate");
+  bad([](Desc& d) { d.cand[1] = 0; }, "no candidate");
+  fine([](Desc& d) { d.cand[0] = 0xF; }, "four candidates");
+  fine([](Desc& d) { d.ni = 1; d.nt = 3; d.cand[1] = 0; }, "CAND of interferer 1 unused at NI = 1");
+  bad([](Desc& d) { d.ni = 3; d.ns = 1; }, "NI = 3");
+  bad([](Desc& d) { d.ns = 3; }, "NS + NI != NT");
+  bad([](Desc& d) { d.vote_n = 0; }, "N = 0");
+  bad([](Desc& d) { d.vote_n = 65; }, "N = 65");
+  fine([](Desc& d) { d.vote_n = 64; }, "N = 64");
+  bad([](Desc& d) { d.group = 0; }, "G = 0");
+  bad([](Desc& d) { d.group = 274; }, "G = 274");
+  fine([](Desc& d) { d.group = 273; }, "G = 273");
+  fine([](Desc& d) { d.b[0] = 0; d.b[1] = 15; }, "b of interferer levels");
+  bad([](Desc& d) { d.b[2] = 0; }, "b_3 = 0 at a desired level");
+  bad([](Desc& d) { d.b[3] = 9; }, "b_4 = 9");
+  // At NT = 4 and NS = 2 with b = 1, T2 = 3, so T1 = 5 is the smallest budget
+  fine([](Desc& d) { d.b[2] = d.b[3] = 1; d.t1 = 5; }, "T1 + T2 = 2 NT");
+  bad([](Desc& d) { d.b[2] = d.b[3] = 1; d.t1 = 4; }, "T1 + T2 below 2 NT");
+  fine([](Desc& d) { d.order = 0; d.mod[2] = 3; }, "ORDER and interferer MOD");
+  fine([](Desc& d) { d.vbias = 255; }, "VBIAS = 255");
+}
+
+// Groups of an interference job and the erasures a window may hold
+void test_interference_jobs(std::mt19937& rng) {
+  struct Case {
+    int ns;
+    int ni;
+    int cand0;
+    int cand1;
+    int truth0;
+    int truth1;
+    int prb_count;
+    int group;
+    int vote_n;
+  };
+  const Case cases[] = {
+      {2, 1, 0x3, 0, 0, 0, 5, 2, 16},  {2, 1, 0x3, 0, 1, 0, 5, 2, 16},  {1, 2, 0x7, 0x6, 2, 1, 3, 3, 64},
+      {2, 2, 0x5, 0xA, 0, 3, 2, 1, 12}, {3, 1, 0x6, 0, 2, 0, 4, 4, 1},   {1, 1, 0xF, 0, 3, 0, 3, 2, 30},
+  };
+  int decided_right = 0;
+  int decisions = 0;
+  for (int n = 0; n < int(sizeof cases / sizeof cases[0]); n++) {
+    const Case& c = cases[n];
+    Desc d;
+    d.seq = 100 + n;
+    d.ns = c.ns;
+    d.ni = c.ni;
+    d.nt = c.ns + c.ni;
+    d.cand[0] = c.cand0;
+    d.cand[1] = c.cand1;
+    for (int l = 0; l < d.ns; l++) d.mod[l] = int(rng() % 3);
+    // The true interferer modulations go into MOD, which the block does not read for them
+    d.mod[d.ns] = c.truth0;
+    if (c.ni == 2) d.mod[d.ns + 1] = c.truth1;
+    d.sym_count = 2;
+    d.prb_count = c.prb_count;
+    d.group = c.group;
+    d.vote_n = c.vote_n;
+    d.t1 = 40;
+    std::string id = "interference job " + std::to_string(n);
+    Stimulus s = make_job(d, rng, 2000.0 / d.nt, 0.0, 50);
+
+    JobModel off;
+    feed(off, d);
+    feed(off, s.chan, s.rx);
+    check(off.run() == 1 && off.result(0).code == kFieldError, id + ": accepted with the switch off");
+
+    JobModel m;
+    m.set_interference(true);
+    m.reset();
+    feed(m, d);
+    feed(m, s.chan, s.rx);
+    check(m.run() == 1, id + ": not completed");
+    const JobResult& r = m.result(0);
+    check(r.code == kOk && r.output_res == uint32_t(d.res()), id + ": status");
+
+    // LLRs of the desired layers only, in layer order, signs right without noise
+    Unpacked u = unpack(r, id);
+    size_t per_re = 0;
+    for (int l = 0; l < d.ns; l++) per_re += size_t(mod_bits(d.mod[l]));
+    check(u.llr.size() == per_re * size_t(d.res()), id + ": LLR count of the desired layers");
+    // A group whose vote went wrong detects its desired layers against the wrong interferer
+    int per_symbol = (c.prb_count + c.group - 1) / c.group;
+    auto group_right = [&](int re) {
+      int symbol = re / (12 * c.prb_count);
+      int prb = re % (12 * c.prb_count) / 12;
+      size_t g = size_t(symbol * per_symbol + prb / c.group);
+      if (g >= r.groups.size()) return false;
+      return r.groups[g].decision[0] == c.truth0 && (c.ni < 2 || r.groups[g].decision[1] == c.truth1);
+    };
+    int wrong = 0;
+    int erased = 0;
+    for (int re = 0; re < d.res() && u.llr.size() == per_re * size_t(d.res()); re++) {
+      size_t base = size_t(re) * per_re;
+      if (u.erased[base]) {
+        erased++;
+        continue;
+      }
+      if (!group_right(re)) continue;
+      size_t i = base;
+      for (int l = 0; l < d.ns; l++)
+        for (int q = 0; q < mod_bits(d.mod[l]); q++, i++)
+          if ((u.llr[i] < 0) != (((s.labels[size_t(re)][size_t(l)] >> q) & 1) != 0)) wrong++;
+    }
+    check(uint32_t(erased) == r.erased_res, id + ": ERASED_RES");
+    check(wrong == 0, id + ": " + std::to_string(wrong) + " desired hard decisions wrong without noise in groups "
+                           "that decided right");
+
+    // Groups: G PRBs of one symbol, the window first, a decision per interferer
+    check(int(r.groups.size()) == 2 * per_symbol, id + ": group count");
+    int voters = 0;
+    int votes = 0;
+    int reruns = 0;
+    int resumes = 0;
+    for (size_t g = 0; g < r.groups.size(); g++) {
+      const ClsGroupResult& cls = r.groups[g];
+      int prbs = std::min(c.group, c.prb_count - int(g % size_t(per_symbol)) * c.group);
+      check(cls.symbol == int(g) / per_symbol && cls.prbs == prbs && cls.size == 12 * prbs &&
+                cls.window == std::min(c.vote_n, 12 * prbs),
+            id + ": group " + std::to_string(g) + " position and window");
+      check(cls.voters + cls.abstained == cls.window && cls.reruns + cls.resumes == cls.voters,
+            id + ": window REs");
+      voters += cls.voters;
+      reruns += cls.reruns;
+      resumes += cls.resumes;
+      int truths[2] = {c.truth0, c.truth1};
+      for (int i = 0; i < c.ni; i++) {
+        int sum = 0;
+        for (int m2 = 0; m2 < 4; m2++) sum += cls.votes[i][m2];
+        votes += sum;
+        check(sum <= cls.voters, id + ": more votes than voters");
+        decisions++;
+        if (cls.decision[i] == truths[i]) decided_right++;
+      }
+    }
+
+    // Health counters of the interference mode
+    uint64_t low[kHealthWords];
+    uint64_t high[kHealthWords];
+    health_of_job(r, -1, low, high);
+    uint64_t counted_votes = 0;
+    for (int w = kHealthVotes; w < kHealthVotes + 8; w++) counted_votes += low[w];
+    check(counted_votes == uint64_t(votes) && low[kHealthReruns] == uint64_t(reruns) &&
+              low[kHealthResumes] == uint64_t(resumes) && high[kHealthReruns] == low[kHealthReruns],
+          id + ": VOTES, RERUNS and RESUMES");
+    check(low[kHealthDetectedRes] + low[kHealthErasedRes] == uint64_t(d.res()), id + ": every RE counted once");
+    uint32_t words[16];
+    d.words(words);
+    check(low[kHealthNodeVisits] <= uint64_t(d.res()) * uint64_t(decode_descriptor(words, true).cap),
+          id + ": NODE_VISITS above the budget");
+    check(voters > 0, id + ": no voter");
+  }
+  // Without noise the vote finds the interferer's modulation in most groups
+  std::printf("interference jobs without noise: %d of %d decisions equal the sent modulation\n", decided_right,
+              decisions);
+  check(decided_right * 10 >= decisions * 9, "interference decisions mostly wrong without noise");
+
+  // A window that is erased whole decides the lowest candidate; the REs after it still run
+  {
+    Desc d;
+    d.seq = 300;
+    d.nt = 3;
+    d.ns = 2;
+    d.ni = 1;
+    d.cand[0] = 0x6;
+    d.mod[2] = 2;
+    d.prb_count = 2;
+    d.group = 2;
+    d.vote_n = 12;
+    Stimulus s = make_job(d, rng, 1000, 0.0, 50);
+    s.chan[0].data[0] = 0;  // σ² = 0 in the first PRB
+    JobModel m;
+    m.set_interference(true);
+    feed(m, d);
+    feed(m, s.chan, s.rx);
+    m.run();
+    const JobResult& r = m.result(0);
+    check(r.groups.size() == 1 && r.groups[0].voters == 0 && r.groups[0].abstained == 12 &&
+              r.groups[0].decision[0] == 1,
+          "erased window: no votes decide 16-QAM, the lowest candidate");
+    check(r.erased_res == 12 && r.output_res == 24, "erased window: the second PRB is detected");
+    uint64_t low[kHealthWords];
+    uint64_t high[kHealthWords];
+    health_of_job(r, -1, low, high);
+    check(low[kHealthDetectedRes] == 12 && low[kHealthReruns] + low[kHealthResumes] == 0,
+          "erased window: counters");
+  }
+
+  // A dropped interferer column: its REs abstain and still detect the desired layers
+  {
+    Desc d;
+    d.seq = 301;
+    d.nt = 2;
+    d.ns = 1;
+    d.ni = 1;
+    d.mod[0] = 1;
+    d.cand[0] = 0x3;
+    d.prb_count = 1;
+    d.group = 1;
+    d.vote_n = 12;
+    Stimulus s = make_job(d, rng, 1000, 0.0, 50);
+    for (int g = 0; g < 3; g++)
+      for (int r2 = 0; r2 < 4; r2++) s.chan[size_t(1 + 4 * g + r2)].data[1] = 0;
+    JobModel m;
+    m.set_interference(true);
+    feed(m, d);
+    feed(m, s.chan, s.rx);
+    m.run();
+    const JobResult& r = m.result(0);
+    uint64_t low[kHealthWords];
+    uint64_t high[kHealthWords];
+    health_of_job(r, -1, low, high);
+    check(r.erased_res == 0 && r.groups.size() == 1 && r.groups[0].voters == 0 && r.groups[0].decision[0] == 0,
+          "dropped interferer: every window RE abstains");
+    check(low[kHealthDroppedLevels] == 3 && high[kHealthDroppedLevels] == 3, "dropped interferer: DROPPED_LEVELS");
+  }
+}
+
 }  // namespace
 
 void test_jobs(std::mt19937& rng) {
@@ -562,4 +808,6 @@ void test_jobs(std::mt19937& rng) {
   test_clean_jobs(rng);
   test_erasures_and_errors(rng);
   test_empty_rejected(rng);
+  test_interference_checks();
+  test_interference_jobs(rng);
 }

@@ -208,11 +208,15 @@ void test_llr(std::mt19937& rng) {
 }
 
 void test_records(std::mt19937& rng) {
-  check(task_bits() == 517, "task_t width");
-  check(result_bits() == 585, "result_t width");
+  check(task_bits() == 604, "task_t width");
+  check(result_bits() == 588, "result_t width");
   check(llr_out_bits() == 265, "llr_out_t width");
-  check(qr_out_bits() == 887, "qr_out_t width");
+  check(qr_out_bits() == 891, "qr_out_t width");
   check(rx_bits() == 129, "rx_t width");
+  check(park_bits() == 61, "park_t width");
+  check(cls_intake_bits() == 21, "cls_intake_t width");
+  check(cls_decision_bits() == 8, "cls_decision_t width");
+  check(rerun_bits() == 56, "rerun_t width");
   const int task_words = (task_bits() + 31) / 32;
   for (int n = 0; n < 200; n++) {
     std::vector<uint32_t> words(static_cast<size_t>(task_words));
@@ -240,21 +244,88 @@ void test_records(std::mt19937& rng) {
     for (int i = 0; i < width; i++)
       if ((value >> i) & 1) w[size_t((lsb + i) >> 5)] |= 1u << ((lsb + i) & 31);
   };
+  // The interference fields take the 87 bits below Lmax
+  const int lmax_lsb = 87;
   std::vector<uint32_t> words(static_cast<size_t>(task_words), 0);
-  put(words, 0, 16, 0xBEEF);
-  put(words, 16 + 9 + 16 + 8, 16, 0x1234);
-  put(words, 16 + 9 + 16 + 8 + 64, 16, 0x0777);
+  put(words, lmax_lsb, 16, 0xBEEF);
+  put(words, lmax_lsb + 16 + 9 + 16 + 8, 16, 0x1234);
+  put(words, lmax_lsb + 16 + 9 + 16 + 8 + 64, 16, 0x0777);
   put(words, task_bits() - 8, 8, 0xA5);
+  put(words, 0, 1, 1);
+  put(words, 5, 1, 1);
+  put(words, 8, 4, 0xC);
+  put(words, 12, 1, 1);
+  put(words, 13, 4, 0x9);
+  put(words, 17, 4, 0x6);
+  put(words, 45, 9, 0x101);
+  put(words, 54, 8, 0x21);
+  put(words, 62, 3, 2);
+  put(words, 68, 1, 1);
+  put(words, 69, 4, 0x3);
+  put(words, 85, 2, kRunResume);
   Task t = unpack_task(words.data());
-  check(t.lmax == 0xBEEF, "Lmax at the bottom of task_t");
+  check(t.lmax == 0xBEEF, "Lmax above the interference fields of task_t");
   check(t.factor[0] == 0x1234 && t.factor[1] == 0 && t.factor[3] == 0, "factor[0] above t1 in task_t");
   check(t.weight[0] == 0x0777, "weight[0] above factor in task_t");
   check(t.tag == 0xA5, "tag at the top of task_t");
+  check(t.level_index[0] == 1 && t.level_index[1] == 0 && t.level_interferer[1] && !t.level_interferer[0],
+        "level_index and level_interferer at the bottom of task_t");
+  check(t.cls_group == 0xC && t.resume_s1_cap_hit, "cls_group and resume_s1_cap_hit in task_t");
+  check(t.path_re[0] == 0x9 && t.path_im[0] == 0x6 && t.path_re[1] == 0, "path[0] in task_t");
+  check(t.visits_start == 0x101 && t.s1_limit == 0x21 && t.ns == 2, "u, S1 and ns in task_t");
+  check(t.drop[3] && !t.drop[0] && t.alphabet[0] == 0x3 && t.alphabet[1] == 0 && t.run == kRunResume,
+        "drop, alphabet and run in task_t");
   std::vector<uint32_t> qwords(static_cast<size_t>(qr_words), 0);
-  put(qwords, 0, 16, 0x4321);
-  put(qwords, 64, 16, 0x0555);
+  put(qwords, 4, 16, 0x4321);
+  put(qwords, 4 + 64, 16, 0x0555);
+  put(qwords, 2, 1, 1);
   QrOut o = unpack_qr_out(qwords.data());
   check(o.factor[0] == 0x4321 && o.weight[0] == 0x0555 && o.factor[1] == 0, "factor and weight in qr_out_t");
+  check(o.drop[2] && !o.drop[0] && !o.drop[3], "drop at the bottom of qr_out_t");
+
+  // Result: ns at the bottom, prunes above it
+  const int result_words = (result_bits() + 31) / 32;
+  std::vector<uint32_t> rwords(static_cast<size_t>(result_words), 0);
+  put(rwords, 0, 3, 3);
+  put(rwords, 3, 9, 0x1AB);
+  Result res = unpack_result(rwords.data());
+  check(res.ns == 3 && res.prunes == 0x1AB, "ns and prunes in result_t");
+
+  // Round trips of the classification records
+  auto round_trip = [&](int bits, auto unpack, auto pack, const char* name) {
+    const int count = (bits + 31) / 32;
+    for (int n = 0; n < 100; n++) {
+      std::vector<uint32_t> in(static_cast<size_t>(count));
+      for (auto& w : in) w = rng();
+      in.back() &= ~0u >> (count * 32 - bits);
+      auto value = unpack(in.data());
+      std::vector<uint32_t> out(static_cast<size_t>(count), 0);
+      pack(value, out.data());
+      check(out == in, std::string(name) + " round trip");
+    }
+  };
+  round_trip(park_bits(), unpack_park, pack_park, "park_t");
+  round_trip(cls_intake_bits(), unpack_cls_intake, pack_cls_intake, "cls_intake_t");
+  round_trip(cls_decision_bits(), unpack_cls_decision, pack_cls_decision, "cls_decision_t");
+  round_trip(rerun_bits(), unpack_rerun, pack_rerun, "rerun_t");
+
+  // Park record: s1_cap_hit at the bottom, visits, then vote[0] = {valid, modulation}
+  std::vector<uint32_t> pwords(static_cast<size_t>((park_bits() + 31) / 32), 0);
+  put(pwords, 0, 1, 1);
+  put(pwords, 1, 9, 0x13);
+  put(pwords, 10, 3, 0x6);
+  put(pwords, 16 + 4 * 8 - 8, 4, 0x5);
+  put(pwords, park_bits() - 8, 8, 0x81);
+  Park park = unpack_park(pwords.data());
+  check(park.s1_cap_hit && park.visits == 0x13 && park.vote[0].valid && park.vote[0].mod == 2 && !park.vote[1].valid,
+        "s1_cap_hit, visits and vote[0] in park_t");
+  check(park.path_re[3] == 0x5 && park.path_im[3] == 0 && park.tag == 0x81, "path[3] and tag in park_t");
+  std::vector<uint32_t> dwords(1, 0);
+  put(dwords, 0, 2, 3);
+  put(dwords, 4, 4, 0x9);
+  ClsDecision decision = unpack_cls_decision(dwords.data());
+  check(decision.decision[0] == 3 && decision.decision[1] == 0 && decision.cls_group == 0x9,
+        "decision[0] and cls_group in cls_decision_t");
 }
 
 // Second implementation of the search, recursive and with explicit sorted child lists
@@ -817,6 +888,7 @@ int main(int argc, char** argv) {
   test_search(rng);
   test_jobs(rng);
   test_health(rng);
+  test_interference(rng);
 
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0) std::printf("TEST PASSED\n");

@@ -308,13 +308,14 @@ is larger than 18 by 17 bits. The wide products of steps 8, 10, 11, 14 and
 14a are split into partial products in ``dsd_qr_dot2``, which sums them in
 three pipeline stages (low partial sums, then the upper parts with the carry)
 and takes an addend and a sign for either product, so the Schur update and the
-ill-conditioning test need no wide add afterwards. The products of steps 3, 15
-and 16 are taken in two halves of the constant, the coefficient or the
-reciprocal (18 by 9 bits at most) and summed a cycle later, step 15 in its
-running sum. Step 3 adds its rounding term in that sum and shifts in the cycle
-after it, with the shift amount looked up ahead of the multiply. The filter
-rounding of step 18 is split over two cycles (shift and clamp check, then the
-rounding increment).
+ill-conditioning test need no wide add afterwards. The products of steps 3
+and 16 are taken in two halves of the constant or the reciprocal (18 by 9 bits
+at most) and summed a cycle later. Step 3 adds its rounding term in that sum
+and shifts in the cycle after it, with the shift amount looked up ahead of the
+multiply. The products of step 15 are taken in four parts, over halves of the
+coefficient and of the row of E (10 by 9 bits at most), and summed in its
+running sum. The filter rounding of step 18 is split over two cycles (shift
+and clamp check, then the rounding increment).
 
 =================== ========== =============================================
 Stage               Module     Work
@@ -332,9 +333,13 @@ pivot moved to position 0 on the way into each solve stage. The Schur update
 then works on fixed positions, and the tie rule of step 7 is the lowest
 position. The update writes the diagonal before the off-diagonal elements, so
 the next pivot is chosen in cycle 14 and registered, and only the move to
-position 0 lies on the path into the next stage. A solve stage subtracts
-v̂[p] from the pivot in cycle 0 for step 14a and normalises the difference in
-cycle 1.
+position 0 lies on the path into the next stage. The operands of the update's
+two-product units are registered a cycle ahead of the product, except the
+factor b, which is only chosen ahead because the reciprocal is formed in cycle
+0. A Schur product therefore starts at least two cycles after its column of U
+was written, which moves the Schur update of level 2 to cycle 7. A solve stage
+subtracts v̂[p] from the pivot in cycle 0 for step 14a and normalises the
+difference in cycle 1.
 
 The reciprocal square root (``dsd_qr_rsqrt``) takes its mantissa m in one
 cycle and has ρ ready 14 cycles later. Bits 15 and 14 of ρ are fixed, because
@@ -352,6 +357,21 @@ A frame boundary waits while the output register still holds the previous
 group, and the work of a held frame is not repeated, so the results do not
 depend on backpressure. Levels at or above NT are computed on whatever the
 stages hold and cleared at the output.
+
+Interferer columns change little in the frames. The folded modulation of each
+interferer and the forced modified order are set when the group is accepted,
+so the scale and Gram stages see an ordinary job. In the update stage of an
+interferer level, the drop is decided by the product of the ill-conditioning
+test, which is ready in cycle 7, 8, 6 and 4 for levels 0 to 3. By then the row
+of U has been written, so we clear it in that cycle and hold its saturations
+in a register until the decision. The Schur products still run, but their
+writes are held off, which leaves G exactly as a zero row of U would. The
+saturations of step 15 are collected by the solve stage as a level flag that
+the update stage passes to ERASE_NUMERIC only for a kept level, and the clamp
+of step 18 in cycle 9 already sees the decision. The output register then
+clears the weight, factor, filter row and R̄ row and column of a dropped
+level, and every drop flag of an erased group. It also registers the number
+of dropped levels for the health counters (``qr_health_dropped_levels``).
 
 Example
 -------

@@ -18,6 +18,7 @@ module dsd_qr
     output logic                      qr_rot_valid,
     input  logic                      rot_qr_ready,
     output qr_out_t                   qr_rot_group,
+    output logic     [           1:0] qr_health_dropped_levels,
     output logic                      qr_idle
 );
 
@@ -58,6 +59,15 @@ module dsd_qr
   assign qr_inbuf_ready = rst_n && advance && !jp_flush;
   assign accept = inbuf_qr_valid && qr_inbuf_ready;
 
+  // The unit reads a few fields of the slot's parameters
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_cfg_t entry_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign entry_cfg = jp_cfg[inbuf_qr_group.slot];
+
+  // An interferer column is scaled for its finest candidate, and the order is always
+  // the modified one, so that the interferers take the levels from NS up
   always_comb begin
     entry_state = '0;
     entry_state.slot = inbuf_qr_group.slot;
@@ -67,10 +77,18 @@ module dsd_qr
     entry_state.sub = inbuf_qr_group.sub;
     entry_state.erase = inbuf_qr_group.erase;
     entry_state.bypass = (inbuf_qr_group.sigma2 == '0) || (inbuf_qr_group.erase != '0);
-    entry_state.nt = jp_cfg[inbuf_qr_group.slot].nt;
-    entry_state.ns = jp_cfg[inbuf_qr_group.slot].ns;
-    entry_state.order_modified = jp_cfg[inbuf_qr_group.slot].order_modified;
-    entry_state.mod = jp_cfg[inbuf_qr_group.slot].mod;
+    entry_state.nt = entry_cfg.nt;
+    entry_state.ns = entry_cfg.ns;
+    entry_state.interference = (entry_cfg.ni != '0);
+    entry_state.order_modified = entry_cfg.order_modified || entry_state.interference;
+    entry_state.mod = entry_cfg.mod;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      logic [2:0] interferer;
+      interferer = 3'(l) - entry_cfg.ns;
+      if (3'(l) >= entry_cfg.ns && interferer < 3'(entry_cfg.ni) && interferer < 3'(NI_MAX)) begin
+        entry_state.mod[l] = finest_candidate(entry_cfg.cand[interferer[0]], entry_cfg.mod[l]);
+      end
+    end
     entry_state.ill = regs_qr_ill_cond;
     entry_state.sigma2 = inbuf_qr_group.sigma2;
     entry_state.h = inbuf_qr_group.h;
@@ -139,14 +157,20 @@ module dsd_qr
     );
   end
 
-  // Output record, with unused levels and bypassed groups cleared
+  // Output record, with unused levels, dropped levels and bypassed groups cleared
   // The last frame still carries working values that the record leaves out
   /* verilator lint_off UNUSEDSIGNAL */
-  qr_state_t st;
+  qr_state_t                  st;
   /* verilator lint_on UNUSEDSIGNAL */
-  qr_out_t   record;
+  qr_out_t                    record;
+  logic      [MAX_LAYERS-1:0] level_kept;
+  logic      [           2:0] dropped_count;
 
   assign st = stage_state[STAGES];
+
+  always_comb begin
+    for (int k = 0; k < MAX_LAYERS; k++) level_kept[k] = (3'(k) < st.nt) && !st.drop[k];
+  end
 
   always_comb begin
     record = '0;
@@ -160,19 +184,25 @@ module dsd_qr
       record.erase[ERASE_ILL_COND] = st.ill_flag;
       record.erase[ERASE_NUMERIC]  = st.num_flag;
       for (int k = 0; k < MAX_LAYERS; k++) begin
-        if (3'(k) < st.nt) begin
-          record.perm[k] = st.perm[k];
+        if (3'(k) < st.nt) record.perm[k] = st.perm[k];
+        if (3'(k) < st.nt && !st.ill_flag && !st.num_flag) record.drop[k] = st.drop[k];
+        if (level_kept[k]) begin
           record.filt[k] = st.filt[k];
           record.filt_exp[k] = st.filt_exp[k];
           record.weight[k] = st.weight[k];
           record.factor[k] = st.factor[k];
           for (int j = k + 1; j < MAX_LAYERS; j++) begin
-            if (3'(j) < st.nt)
+            if (level_kept[j])
               record.rbar[rbar_index(2'(k), 2'(j))] = st.rbar[rbar_index(2'(k), 2'(j))];
           end
         end
       end
     end
+  end
+
+  always_comb begin
+    dropped_count = '0;
+    for (int k = 0; k < MAX_LAYERS; k++) dropped_count += 3'(record.drop[k]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -187,9 +217,11 @@ module dsd_qr
     end
   end
 
+  // At most NI levels can be dropped, so the count fits in two bits
   always_ff @(posedge clk) begin
     if (advance && stage_valid[STAGES]) begin
       qr_rot_group <= record;
+      qr_health_dropped_levels <= 2'(dropped_count);
     end
   end
 

@@ -49,6 +49,7 @@ package dsd_qr_pkg;
     logic bypass;
     logic [2:0] nt;
     logic [2:0] ns;
+    logic interference;
     logic order_modified;
     mod_e [MAX_LAYERS-1:0] mod;
     logic [ILL_COND_W-1:0] ill;
@@ -83,7 +84,19 @@ package dsd_qr_pkg;
     logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;
     logic ill_flag;
     logic num_flag;
+    logic level_flag;
+    logic [MAX_LAYERS-1:0] drop;
   } qr_state_t;
+
+  // Highest-order modulation of a candidate set, or the layer's own when the set is empty
+  function automatic mod_e finest_candidate(input logic [CAND_W-1:0] cand, input mod_e fallback);
+    mod_e finest;
+    finest = fallback;
+    for (int m = 0; m < CAND_W; m++) begin
+      if (cand[m]) finest = mod_e'(m);
+    end
+    return finest;
+  endfunction
 
   // Index of the stored upper-triangle element (a, b), a < b
   function automatic int pair_index(input logic [1:0] a, input logic [1:0] b);

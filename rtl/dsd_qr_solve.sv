@@ -3,7 +3,8 @@
 // A second one, for the level factor, works on the pivot minus its noise term, which is
 // subtracted in cycle 0 and normalised as the recurrence loads in cycle 1. Meanwhile the
 // level's column of R-bar is rounded, and the level's filter row before scaling is found
-// by forward substitution through the rows above it.
+// by forward substitution through the rows above it. A saturation of that row is held
+// as a level flag, because only the update frame knows whether the level is dropped.
 module dsd_qr_solve
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -25,51 +26,51 @@ module dsd_qr_solve
   localparam int ITEMS = NUM_RX * LEVEL;
   localparam int ITEM_W = 4;
 
-  typedef logic signed [26:0] half_product_t;
+  typedef logic signed [18:0] part_product_t;
 
-  logic                           valid_q;
-  qr_state_t                      st_q;
-  logic                           in_use;
-  logic          [           1:0] column;
+  logic                                valid_q;
+  qr_state_t                           st_q;
+  logic                                in_use;
+  logic          [           1:0]      column;
 
-  logic          [    GRAM_W-2:0] pivot_d;
-  logic          [           5:0] pivot_len;
-  logic          [          15:0] rho;
+  logic          [    GRAM_W-2:0]      pivot_d;
+  logic          [           5:0]      pivot_len;
+  logic          [          15:0]      rho;
 
-  logic signed   [      GRAM_W:0] delta_q;
-  logic          [    GRAM_W-2:0] delta_d;
-  logic          [           5:0] delta_len;
-  logic          [          15:0] delta_mant;
-  logic          [          15:0] delta_rho;
+  logic signed   [      GRAM_W:0]      delta_q;
+  logic          [    GRAM_W-2:0]      delta_d;
+  logic          [           5:0]      delta_len;
+  logic          [          15:0]      delta_mant;
+  logic          [          15:0]      delta_rho;
 
-  logic          [   CYCLE_W-1:0] cycle_next;
-  logic                           item_issue_next;
-  logic          [    ITEM_W-1:0] item_next;
-  logic          [           1:0] item_antenna_next;
-  logic          [           1:0] item_row_next;
-  logic                           item_issue;
-  logic          [           1:0] item_antenna;
-  logic          [           1:0] item_row;
-  cplx16_t       [MAX_LAYERS-1:0] column_rbar;
-  logic          [MAX_LAYERS-1:0] column_clip;
-  cplx16_t                        coef;
-  ecplx_t                         operand;
+  logic          [   CYCLE_W-1:0]      cycle_next;
+  logic                                item_issue_next;
+  logic          [    ITEM_W-1:0]      item_next;
+  logic          [           1:0]      item_antenna_next;
+  logic          [           1:0]      item_row_next;
+  logic                                item_issue;
+  logic          [           1:0]      item_antenna;
+  logic          [           1:0]      item_row;
+  cplx16_t       [MAX_LAYERS-1:0]      column_rbar;
+  logic          [MAX_LAYERS-1:0]      column_clip;
+  cplx16_t                             coef;
+  ecplx_t                              operand;
 
-  logic                           item_valid_p1;
-  logic          [           1:0] item_antenna_p1;
-  logic          [           1:0] item_row_p1;
-  half_product_t [           1:0] rr_p1;
-  half_product_t [           1:0] ii_p1;
-  half_product_t [           1:0] ri_p1;
-  half_product_t [           1:0] ir_p1;
+  logic                                item_valid_p1;
+  logic          [           1:0]      item_antenna_p1;
+  logic          [           1:0]      item_row_p1;
+  part_product_t [           1:0][1:0] rr_p1;
+  part_product_t [           1:0][1:0] ii_p1;
+  part_product_t [           1:0][1:0] ri_p1;
+  part_product_t [           1:0][1:0] ir_p1;
 
-  logic                           item_valid_p2;
-  logic          [           1:0] item_antenna_p2;
-  logic                           item_last_p2;
-  logic signed   [          36:0] acc_re_p2;
-  logic signed   [          36:0] acc_im_p2;
-  logic signed   [          36:0] base_re_p2;
-  logic signed   [          36:0] base_im_p2;
+  logic                                item_valid_p2;
+  logic          [           1:0]      item_antenna_p2;
+  logic                                item_last_p2;
+  logic signed   [          36:0]      acc_re_p2;
+  logic signed   [          36:0]      acc_im_p2;
+  logic signed   [          36:0]      base_re_p2;
+  logic signed   [          36:0]      base_im_p2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,20 +176,33 @@ module dsd_qr_solve
     end
   end
 
-  // Each product is taken in two halves of the coefficient, which the accumulation sums
+  // Each product is taken in four parts, over two halves of the coefficient and two of
+  // the operand, which the accumulation sums. Halving the operand as well keeps these
+  // multipliers clear of the frame's critical path.
+  function automatic logic signed [8:0] coef_part(input logic signed [15:0] x, input int high);
+    if (high != 0) return 9'($signed(x[15:8]));
+    return $signed({1'b0, x[7:0]});
+  endfunction
+
+  function automatic logic signed [9:0] operand_part(input logic signed [SUBST_W-1:0] x,
+                                                     input int high);
+    if (high != 0) return 10'($signed(x[SUBST_W-1:9]));
+    return $signed({1'b0, x[8:0]});
+  endfunction
+
   always_ff @(posedge clk) begin
     if (step_en) begin
       item_valid_p1 <= item_issue;
       item_antenna_p1 <= item_antenna;
       item_row_p1 <= item_row;
-      rr_p1[1] <= $signed(coef.re[15:8]) * operand.re;
-      ii_p1[1] <= $signed(coef.im[15:8]) * operand.im;
-      ri_p1[1] <= $signed(coef.re[15:8]) * operand.im;
-      ir_p1[1] <= $signed(coef.im[15:8]) * operand.re;
-      rr_p1[0] <= $signed({1'b0, coef.re[7:0]}) * operand.re;
-      ii_p1[0] <= $signed({1'b0, coef.im[7:0]}) * operand.im;
-      ri_p1[0] <= $signed({1'b0, coef.re[7:0]}) * operand.im;
-      ir_p1[0] <= $signed({1'b0, coef.im[7:0]}) * operand.re;
+      for (int c = 0; c < 2; c++) begin
+        for (int o = 0; o < 2; o++) begin
+          rr_p1[c][o] <= coef_part(coef.re, c) * operand_part(operand.re, o);
+          ii_p1[c][o] <= coef_part(coef.im, c) * operand_part(operand.im, o);
+          ri_p1[c][o] <= coef_part(coef.re, c) * operand_part(operand.im, o);
+          ir_p1[c][o] <= coef_part(coef.im, c) * operand_part(operand.re, o);
+        end
+      end
     end
   end
 
@@ -199,10 +213,16 @@ module dsd_qr_solve
     if (step_en) begin
       logic signed [36:0] sum_re;
       logic signed [36:0] sum_im;
-      sum_re = base_re_p2 + (37'(rr_p1[1]) <<< 8) + 37'(rr_p1[0]) + (37'(ii_p1[1]) <<< 8) +
-          37'(ii_p1[0]);
-      sum_im = base_im_p2 + (37'(ri_p1[1]) <<< 8) + 37'(ri_p1[0]) - (37'(ir_p1[1]) <<< 8) -
-          37'(ir_p1[0]);
+      sum_re = base_re_p2;
+      sum_im = base_im_p2;
+      for (int c = 0; c < 2; c++) begin
+        for (int o = 0; o < 2; o++) begin
+          int shift;
+          shift = 8 * c + 9 * o;
+          sum_re += (37'(rr_p1[c][o]) <<< shift) + (37'(ii_p1[c][o]) <<< shift);
+          sum_im += (37'(ri_p1[c][o]) <<< shift) - (37'(ir_p1[c][o]) <<< shift);
+        end
+      end
       item_valid_p2 <= item_valid_p1;
       item_antenna_p2 <= item_antenna_p1;
       item_last_p2 <= (int'(item_row_p1) == LEVEL - 1);
@@ -225,6 +245,7 @@ module dsd_qr_solve
       if (cycle == 4'd0) begin
         delta_q <= (GRAM_W + 1)'(st_q.g_diag[0]) - (GRAM_W + 1)'(st_q.vhat[0]);
         st_q.perm[LEVEL] <= column;
+        st_q.level_flag <= 1'b0;
         st_q.pivot_d <= pivot_d;
         st_q.pivot_exp <= EXP_W'(int'(pivot_len) - 16);
         if (pivot_len <= 6'd16) st_q.pivot_mant <= 16'(pivot_d << (16 - pivot_len));
@@ -258,7 +279,7 @@ module dsd_qr_solve
         st_q.subst[LEVEL][item_antenna_p2].re <= SUBST_W'(saturate(re_value, SUBST_W));
         st_q.subst[LEVEL][item_antenna_p2].im <= SUBST_W'(saturate(im_value, SUBST_W));
         if (in_use && (saturates(re_value, SUBST_W) || saturates(im_value, SUBST_W))) begin
-          st_q.num_flag <= 1'b1;
+          st_q.level_flag <= 1'b1;
         end
       end
     end

@@ -2,8 +2,10 @@
 // noise term are formed in cycle 0, then shared two-product units compute the pivot's
 // row of U, the ill-conditioning product, the level weight, the level factor and the
 // Schur complement of the remaining positions, in that order. Two more multipliers, each
-// split in two, scale the level's filter row. The next level's pivot is chosen in cycle
-// 14, and on the way out position 0 is dropped and that pivot is moved to the front.
+// split in two, scale the level's filter row. An interferer level that fails the
+// ill-conditioning test is dropped: its row of U is cleared, its Schur writes are held
+// off and its saturations are ignored. The next level's pivot is chosen in cycle 14,
+// and on the way out position 0 is dropped and that pivot is moved to the front.
 module dsd_qr_update
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -32,9 +34,22 @@ module dsd_qr_update
   localparam int ROW_CYCLES = (ROW_OPS + UNITS - 1) / UNITS;
   localparam int EARLY_START = 1 + ROW_CYCLES;
   localparam int EARLY_CYCLES = (EARLY_OPS + UNITS - 1) / UNITS;
-  localparam int SCHUR_START = ROW_CYCLES + 1 + DOT_LATENCY;
+  localparam int SCHUR_START = schur_start();
   localparam int FILT_MULTS = 2;
   localparam int UBAR_LEVEL = (LEVEL < MAX_LAYERS - 1) ? LEVEL : 0;
+  localparam int ILL_DONE = EARLY_START + DOT_LATENCY;
+  localparam int FILT_FLAG_CYCLE = 9;
+
+  if (SCHUR_START + (SCHUR_OPS + UNITS - 1) / UNITS + DOT_LATENCY > FRAME_CYCLES - 1)
+  begin : g_schur_schedule
+    $error("dsd_qr_update: Schur update of level %0d ends too late", LEVEL);
+  end
+
+  // The drop decision lands in the cycle after the test's result, and every write that
+  // it gates comes later. Row results come earlier, so their flags wait for it.
+  if (ILL_DONE >= FILT_FLAG_CYCLE || ILL_DONE >= SCHUR_START + DOT_LATENCY) begin : g_schedule
+    $error("dsd_qr_update: drop decision of level %0d is too late", LEVEL);
+  end
 
   // Sources of the b operand, one-hot: reciprocal, ILL, noise reciprocal, factor
   // reciprocal, row of U
@@ -44,7 +59,6 @@ module dsd_qr_update
   localparam int B_FACTOR = 3;
   localparam int B_ROW = 4;
   localparam int B_SOURCES = B_ROW + 2 * MAX_LAYERS;
-  localparam int D_SOURCES = 2 * MAX_LAYERS;
 
   typedef enum logic [2:0] {
     OP_NONE,
@@ -65,7 +79,10 @@ module dsd_qr_update
   logic                       valid_q;
   qr_state_t                  st_q;
   logic                       in_use;
+  logic                       interferer_level;
+  logic                       dropped;
   logic      [           2:0] count;
+  logic                       row_clip_seen;
 
   logic      [          15:0] recip_q;
   logic      [          15:0] factor_recip_q;
@@ -90,6 +107,7 @@ module dsd_qr_update
   dot_narrow_t  [     UNITS-1:0]                      dot_b;
   dot_wide_t    [     UNITS-1:0]                      dot_c;
   dot_narrow_t  [     UNITS-1:0]                      dot_d;
+  dot_narrow_t  [     UNITS-1:0]                      d_next;
   dot_result_t  [     UNITS-1:0]                      dot_addend;
   logic         [     UNITS-1:0]                      dot_negate_ab;
   logic         [     UNITS-1:0]                      dot_negate_cd;
@@ -101,9 +119,7 @@ module dsd_qr_update
   logic         [     UNITS-1:0]                      negate_ab_next;
   logic         [     UNITS-1:0]                      negate_cd_next;
   logic         [     UNITS-1:0][B_SOURCES-1:0]       b_select_next;
-  logic         [     UNITS-1:0][D_SOURCES-1:0]       d_select_next;
   logic         [     UNITS-1:0][B_SOURCES-1:0]       b_select_q;
-  logic         [     UNITS-1:0][D_SOURCES-1:0]       d_select_q;
 
   logic         [           5:0]                      ubar_shift_q;
   logic         [           5:0]                      weight_shift_q;
@@ -139,7 +155,9 @@ module dsd_qr_update
   end
 
   assign in_use = (3'(LEVEL) < st_q.nt);
-  assign count  = in_use ? st_q.nt - 3'(LEVEL) : 3'd0;
+  assign count = in_use ? st_q.nt - 3'(LEVEL) : 3'd0;
+  assign interferer_level = st_q.interference && (3'(LEVEL) >= st_q.ns);
+  assign dropped = st_q.drop[LEVEL];
 
   // Operation list: row of U, ill-conditioning, weight and factor, Schur components
   function automatic op_t row_op(input int index);
@@ -190,6 +208,27 @@ module dsd_qr_update
     return o;
   endfunction
 
+  // Cycle at whose end column j of the row of U is in place
+  function automatic int row_written(input int j);
+    return 1 + (2 * j - 1) / UNITS + DOT_LATENCY;
+  endfunction
+
+  // The Schur products read the row of U a cycle ahead of their issue, so each one
+  // starts at least two cycles after its column was written
+  function automatic int schur_start();
+    int start;
+    bit late;
+    start = ROW_CYCLES + 1 + DOT_LATENCY;
+    do begin
+      late = 1'b0;
+      for (int index = 0; index < SCHUR_OPS; index++) begin
+        if (row_written(int'(schur_op(index).col)) > start + index / UNITS - 2) late = 1'b1;
+      end
+      if (late) start++;
+    end while (late);
+    return start;
+  endfunction
+
   // The operation of the next cycle is decoded a cycle ahead
   assign cycle_next = cycle + 1'b1;
 
@@ -221,10 +260,10 @@ module dsd_qr_update
   end
 
   // Operands. The Schur update and the ill-conditioning test pass their subtraction and
-  // rounding to the unit as a negated product and an addend. Everything but the row of U
-  // and the reciprocal is read a cycle ahead, which is safe because an operation reads
-  // no element that another operation of the frame writes. For b and d only the choice
-  // is made ahead.
+  // rounding to the unit as a negated product and an addend. Everything but b is read a
+  // cycle ahead, which is safe because an operation reads no element that another
+  // operation of the frame writes, and the Schur products start late enough to find
+  // their column of U in place. For b only the choice is made ahead.
   always_comb begin
     a_next = '0;
     c_next = '0;
@@ -232,7 +271,7 @@ module dsd_qr_update
     negate_ab_next = '0;
     negate_cd_next = '0;
     b_select_next = '0;
-    d_select_next = '0;
+    d_next = '0;
     for (int u = 0; u < UNITS; u++) begin
       gcplx_t pivot_row;
       gram_t  old_value;
@@ -249,7 +288,7 @@ module dsd_qr_update
           a_next[u] = pivot_row.re;
           c_next[u] = pivot_row.im;
           b_select_next[u][B_ROW+2*op_next[u].col+op_next[u].imag] = 1'b1;
-          d_select_next[u][2*op_next[u].col+!op_next[u].imag] = 1'b1;
+          d_next[u] = 23'(op_next[u].imag ? row_q[op_next[u].col].re : row_q[op_next[u].col].im);
           if (op_next[u].row == op_next[u].col) begin
             old_value = st_q.g_diag[op_next[u].row];
           end else if (op_next[u].imag) begin
@@ -285,10 +324,8 @@ module dsd_qr_update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_select_q <= '0;
-      d_select_q <= '0;
     end else if (step_en) begin
       b_select_q <= b_select_next;
-      d_select_q <= d_select_next;
     end
   end
 
@@ -296,6 +333,7 @@ module dsd_qr_update
     if (step_en) begin
       dot_a <= a_next;
       dot_c <= c_next;
+      dot_d <= d_next;
       dot_addend <= addend_next;
       dot_negate_ab <= negate_ab_next;
       dot_negate_cd <= negate_cd_next;
@@ -304,7 +342,6 @@ module dsd_qr_update
 
   always_comb begin
     dot_b = '0;
-    dot_d = '0;
     for (int u = 0; u < UNITS; u++) begin
       if (b_select_q[u][B_RECIP]) dot_b[u] |= 23'(recip_q);
       if (b_select_q[u][B_ILL]) dot_b[u] |= 23'(st_q.ill);
@@ -313,8 +350,6 @@ module dsd_qr_update
       for (int k = 0; k < MAX_LAYERS; k++) begin
         if (b_select_q[u][B_ROW+2*k]) dot_b[u] |= 23'(row_q[k].re);
         if (b_select_q[u][B_ROW+2*k+1]) dot_b[u] |= 23'(row_q[k].im);
-        if (d_select_q[u][2*k]) dot_d[u] |= 23'(row_q[k].re);
-        if (d_select_q[u][2*k+1]) dot_d[u] |= 23'(row_q[k].im);
       end
     end
   end
@@ -408,6 +443,18 @@ module dsd_qr_update
     end
   end
 
+  // Saturations of the row of U, held until the drop decision
+  always_ff @(posedge clk) begin
+    if (step_en) begin
+      if (cycle == 4'd0) row_clip_seen <= 1'b0;
+      for (int u = 0; u < UNITS; u++) begin
+        if (op_p3[u].kind == OP_ROW && 3'(op_p3[u].col) < count && row_clip[u]) begin
+          row_clip_seen <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Row of U by position, kept for the Schur update
   always_ff @(posedge clk) begin
     if (step_en) begin
@@ -433,20 +480,27 @@ module dsd_qr_update
               if (op_p3[u].imag) st_q.ubar[UBAR_LEVEL][st_q.orig[op_p3[u].col]].im <= row_value[u];
               else st_q.ubar[UBAR_LEVEL][st_q.orig[op_p3[u].col]].re <= row_value[u];
             end
-            if (valid_position && row_clip[u]) st_q.num_flag <= 1'b1;
           end
           OP_SCHUR: begin
-            if (op_p3[u].row == op_p3[u].col) begin
-              st_q.g_diag[op_p3[u].row] <= schur_value[u];
-            end else if (op_p3[u].imag) begin
-              st_q.g_off[pair_index(op_p3[u].row, op_p3[u].col)].im <= schur_value[u];
-            end else begin
-              st_q.g_off[pair_index(op_p3[u].row, op_p3[u].col)].re <= schur_value[u];
+            if (!dropped) begin
+              if (op_p3[u].row == op_p3[u].col) begin
+                st_q.g_diag[op_p3[u].row] <= schur_value[u];
+              end else if (op_p3[u].imag) begin
+                st_q.g_off[pair_index(op_p3[u].row, op_p3[u].col)].im <= schur_value[u];
+              end else begin
+                st_q.g_off[pair_index(op_p3[u].row, op_p3[u].col)].re <= schur_value[u];
+              end
+              if (valid_position && schur_clip[u]) st_q.num_flag <= 1'b1;
             end
-            if (valid_position && schur_clip[u]) st_q.num_flag <= 1'b1;
           end
           OP_ILL: begin
-            if (in_use && ill_hit[u]) st_q.ill_flag <= 1'b1;
+            if (in_use && ill_hit[u] && interferer_level) begin
+              st_q.drop[LEVEL] <= 1'b1;
+              if (LEVEL < MAX_LAYERS - 1) st_q.ubar[UBAR_LEVEL] <= '0;
+            end else if (in_use) begin
+              if (ill_hit[u]) st_q.ill_flag <= 1'b1;
+              if (row_clip_seen || st_q.level_flag) st_q.num_flag <= 1'b1;
+            end
           end
           OP_WEIGHT: begin
             st_q.weight[LEVEL] <= weight_value[u];
@@ -514,7 +568,7 @@ module dsd_qr_update
         end
       end
 
-      if (cycle == 4'd9) begin
+      if (cycle == CYCLE_W'(FILT_FLAG_CYCLE)) begin
         for (int r = 0; r < NUM_RX; r++) begin
           for (int part = 0; part < 2; part++) begin
             logic signed [15:0] mant;
@@ -523,7 +577,9 @@ module dsd_qr_update
             else mant = 16'(($signed(mant_halves_q[r][part]) + 18'sd1) >>> 1);
             if (part == 0) st_q.filt[LEVEL][r].re <= mant;
             else st_q.filt[LEVEL][r].im <= mant;
-            if (in_use && (mant_high_q[r][part] || mant_low_q[r][part])) st_q.num_flag <= 1'b1;
+            if (in_use && !dropped && (mant_high_q[r][part] || mant_low_q[r][part])) begin
+              st_q.num_flag <= 1'b1;
+            end
           end
         end
       end

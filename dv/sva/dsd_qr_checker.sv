@@ -2,16 +2,18 @@
 module dsd_qr_checker
   import dsd_pkg::*;
 (
-    input logic    clk,
-    input logic    rst_n,
-    input logic    jp_flush,
-    input logic    inbuf_qr_valid,
-    input logic    qr_inbuf_ready,
-    input group_t  inbuf_qr_group,
-    input logic    qr_rot_valid,
-    input logic    rot_qr_ready,
-    input qr_out_t qr_rot_group,
-    input logic    qr_idle
+    input logic                     clk,
+    input logic                     rst_n,
+    input job_cfg_t [NUM_SLOTS-1:0] jp_cfg,
+    input logic                     jp_flush,
+    input logic                     inbuf_qr_valid,
+    input logic                     qr_inbuf_ready,
+    input group_t                   inbuf_qr_group,
+    input logic                     qr_rot_valid,
+    input logic                     rot_qr_ready,
+    input qr_out_t                  qr_rot_group,
+    input logic     [          1:0] qr_health_dropped_levels,
+    input logic                     qr_idle
 );
 
   localparam int INTERVAL = 16;
@@ -19,18 +21,22 @@ module dsd_qr_checker
   localparam int ORDER_W = $clog2(ORDER_DEPTH);
   localparam int POSITION_W = SLOT_W + 1 + SYM_W + PRB_W + SUB_W;
 
-  logic                  accept;
-  logic                  leave;
-  logic [           4:0] since_accept_q;
-  logic                  accepted_once_q;
-  logic [     ORDER_W:0] in_flight_q;
-  logic [   ORDER_W-1:0] head_q;
-  logic [   ORDER_W-1:0] tail_q;
-  logic [POSITION_W-1:0] order_q          [ORDER_DEPTH];
-  logic                  bypass_q         [ORDER_DEPTH];
-  logic [POSITION_W-1:0] leaving_position;
-  logic                  order_error;
-  logic                  bypass_error;
+  logic                      accept;
+  logic                      leave;
+  logic     [           4:0] since_accept_q;
+  logic                      accepted_once_q;
+  logic     [     ORDER_W:0] in_flight_q;
+  logic     [   ORDER_W-1:0] head_q;
+  logic     [   ORDER_W-1:0] tail_q;
+  logic     [POSITION_W-1:0] order_q          [ORDER_DEPTH];
+  logic                      bypass_q         [ORDER_DEPTH];
+  logic     [POSITION_W-1:0] leaving_position;
+  logic                      order_error;
+  logic                      bypass_error;
+  job_cfg_t                  leaving_cfg;
+  logic     [MAX_LAYERS-1:0] drop_misplaced;
+  logic     [MAX_LAYERS-1:0] drop_not_cleared;
+  logic     [           2:0] drop_count;
 
   assign accept = inbuf_qr_valid && qr_inbuf_ready;
   assign leave = qr_rot_valid && rot_qr_ready;
@@ -40,6 +46,32 @@ module dsd_qr_checker
   assign order_error = leave && (in_flight_q == 0 || order_q[head_q] != leaving_position);
   assign bypass_error = leave && in_flight_q != 0 && bypass_q[head_q] &&
       (qr_rot_group.perm != '0 || qr_rot_group.weight != '0 || qr_rot_group.factor != '0);
+
+  // Dropped levels of the group at the output. The slot's parameters stay put until
+  // its last group has left, so they still describe the leaving group.
+  assign leaving_cfg = jp_cfg[qr_rot_group.slot];
+
+  always_comb begin
+    drop_count = '0;
+    for (int k = 0; k < MAX_LAYERS; k++) begin
+      drop_count += 3'(qr_rot_group.drop[k]);
+      drop_misplaced[k] = qr_rot_group.drop[k] &&
+          (leaving_cfg.ni == '0 || 3'(k) < leaving_cfg.ns || 3'(k) >= leaving_cfg.nt);
+      drop_not_cleared[k] = qr_rot_group.drop[k] &&
+          (qr_rot_group.weight[k] != '0 || qr_rot_group.factor[k] != '0 ||
+           qr_rot_group.filt[k] != '0 || qr_rot_group.filt_exp[k] != '0);
+      for (int j = 0; j < k; j++) begin
+        if (qr_rot_group.drop[k] && qr_rot_group.rbar[rbar_index(2'(j), 2'(k))] != '0) begin
+          drop_not_cleared[k] = 1'b1;
+        end
+      end
+      for (int j = k + 1; j < MAX_LAYERS; j++) begin
+        if (qr_rot_group.drop[k] && qr_rot_group.rbar[rbar_index(2'(k), 2'(j))] != '0) begin
+          drop_not_cleared[k] = 1'b1;
+        end
+      end
+    end
+  end
 
   // Cycles since the last accepted group
   always_ff @(posedge clk or negedge rst_n) begin
@@ -130,6 +162,25 @@ module dsd_qr_checker
   assert property (@(posedge clk) disable iff (!rst_n) qr_idle && !accept |-> in_flight_q == 0)
   else $error("dsd_qr: idle with %0d groups inside", $sampled(in_flight_q));
 
+  // Dropped interferer levels
+  assert_drop_interferer_only :
+  assert property (@(posedge clk) disable iff (!rst_n) leave |-> drop_misplaced == '0)
+  else $error("dsd_qr: drop %b outside the interferer levels", $sampled(qr_rot_group.drop));
+
+  assert_drop_not_erased :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_rot_valid && qr_rot_group.drop != '0 |-> qr_rot_group.erase == '0)
+  else $error("dsd_qr: drop flags with erase bits %b", $sampled(qr_rot_group.erase));
+
+  assert_drop_outputs_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) qr_rot_valid |-> drop_not_cleared == '0)
+  else $error("dsd_qr: dropped levels %b carry outputs", $sampled(drop_not_cleared));
+
+  assert_drop_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_rot_valid |-> 3'(qr_health_dropped_levels) == drop_count)
+  else $error("dsd_qr: dropped level count %0d", $sampled(qr_health_dropped_levels));
+
   // Flush
   assert_no_accept_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) jp_flush |-> !qr_inbuf_ready)
@@ -138,14 +189,16 @@ module dsd_qr_checker
 endmodule
 
 bind dsd_qr dsd_qr_checker u_dsd_qr_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .jp_flush      (jp_flush),
-    .inbuf_qr_valid(inbuf_qr_valid),
-    .qr_inbuf_ready(qr_inbuf_ready),
-    .inbuf_qr_group(inbuf_qr_group),
-    .qr_rot_valid  (qr_rot_valid),
-    .rot_qr_ready  (rot_qr_ready),
-    .qr_rot_group  (qr_rot_group),
-    .qr_idle       (qr_idle)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .jp_cfg                  (jp_cfg),
+    .jp_flush                (jp_flush),
+    .inbuf_qr_valid          (inbuf_qr_valid),
+    .qr_inbuf_ready          (qr_inbuf_ready),
+    .inbuf_qr_group          (inbuf_qr_group),
+    .qr_rot_valid            (qr_rot_valid),
+    .rot_qr_ready            (rot_qr_ready),
+    .qr_rot_group            (qr_rot_group),
+    .qr_health_dropped_levels(qr_health_dropped_levels),
+    .qr_idle                 (qr_idle)
 );

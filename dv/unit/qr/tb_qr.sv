@@ -20,8 +20,30 @@ module tb_qr;
     CH_RANDOM_BITS,
     CH_TINY_SIGMA,
     CH_NEAR_LIMIT,
-    CH_KINDS
+    CH_KINDS,
+    // Interference jobs only, outside the random draw
+    CH_INTERFERER_ZERO,
+    CH_INTERFERER_TINY,
+    CH_INTERFERERS_GONE,
+    CH_DESIRED_ZERO,
+    CH_INTERFERER_COPY
   } channel_e;
+
+  // Candidate sets of two to four modulations
+  localparam int NUM_CAND_SETS = 11;
+  localparam logic [3:0] CAND_SETS[NUM_CAND_SETS] = '{
+      4'b0011,
+      4'b0101,
+      4'b0110,
+      4'b1001,
+      4'b1010,
+      4'b1100,
+      4'b0111,
+      4'b1011,
+      4'b1101,
+      4'b1110,
+      4'b1111
+  };
 
   logic clk;
   logic rst_n;
@@ -38,21 +60,23 @@ module tb_qr;
   logic qr_rot_valid;
   logic rot_qr_ready;
   qr_out_t qr_rot_group;
+  logic [1:0] qr_health_dropped_levels;
   logic qr_idle;
 
   dsd_qr dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .jp_cfg          (jp_cfg),
-      .jp_flush        (jp_flush),
-      .regs_qr_ill_cond(ill_cond),
-      .inbuf_qr_valid  (inbuf_qr_valid),
-      .qr_inbuf_ready  (qr_inbuf_ready),
-      .inbuf_qr_group  (inbuf_qr_group),
-      .qr_rot_valid    (qr_rot_valid),
-      .rot_qr_ready    (rot_qr_ready),
-      .qr_rot_group    (qr_rot_group),
-      .qr_idle         (qr_idle)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .jp_cfg                  (jp_cfg),
+      .jp_flush                (jp_flush),
+      .regs_qr_ill_cond        (ill_cond),
+      .inbuf_qr_valid          (inbuf_qr_valid),
+      .qr_inbuf_ready          (qr_inbuf_ready),
+      .inbuf_qr_group          (inbuf_qr_group),
+      .qr_rot_valid            (qr_rot_valid),
+      .rot_qr_ready            (rot_qr_ready),
+      .qr_rot_group            (qr_rot_group),
+      .qr_health_dropped_levels(qr_health_dropped_levels),
+      .qr_idle                 (qr_idle)
   );
 
   // Scoreboard
@@ -67,6 +91,13 @@ module tb_qr;
   int near_limit_hit[4];
   int factor_saturated;
   int tiny_sigma_checked;
+  int interferer_zero_checked;
+  int interferer_tiny_checked;
+  int interferers_gone_checked;
+  int desired_zero_checked;
+  int interferer_copy_dropped;
+  int interference_groups;
+  int dropped_levels;
   job_cfg_t accepted_cfg[$];
   logic [ILL_COND_W-1:0] accepted_ill[$];
   int in_flight[NUM_SLOTS];
@@ -188,9 +219,62 @@ module tb_qr;
       end
       CH_TINY_SIGMA: group.sigma2 = 32'($urandom_range(1, 3));
       CH_NEAR_LIMIT: set_near_limit(group, column);
+      CH_INTERFERER_ZERO, CH_INTERFERER_TINY, CH_INTERFERERS_GONE:
+      set_weak_interferers(group, kind, jp_cfg[slot], column, other);
+      CH_DESIRED_ZERO: begin
+        column = $urandom_range(0, int'(jp_cfg[slot].ns) - 1);
+        for (int r = 0; r < NUM_RX; r++) group.h[r][column] = '0;
+      end
+      CH_INTERFERER_COPY: set_interferer_copy(group, jp_cfg[slot], column, other);
       default: ;
     endcase
     return group;
+  endfunction
+
+  // Strong desired columns, each dominant on its own antenna so that the desired levels
+  // are well conditioned at 30 dB and more, and one or both interferer columns zero or
+  // tiny. A tiny column gets noise 128 to 1024 times its energy, so it fails the test at
+  // the reset threshold whatever the rounding of h'. A second interferer that is not
+  // weak is as strong as the desired columns.
+  function automatic void set_weak_interferers(inout group_t group, input channel_e kind,
+                                               input job_cfg_t cfg, output int column,
+                                               output int other);
+    int weak_count;
+    int ni;
+    int ns;
+    bit weak_column[MAX_LAYERS];
+    bit tiny_column[MAX_LAYERS];
+    longint energy;
+    ni = int'(cfg.ni);
+    ns = int'(cfg.ns);
+    column = ns + $urandom_range(0, ni - 1);
+    other = (ni == 2) ? 2 * ns + 1 - column : column;
+    weak_count = (kind == CH_INTERFERERS_GONE) ? ni : 1;
+    energy = 0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      weak_column[l] = (l == column) || (weak_count == 2 && l == other);
+      tiny_column[l] = weak_column[l] && (kind == CH_INTERFERER_TINY ||
+                            (kind == CH_INTERFERERS_GONE && $urandom_range(0, 1) == 1));
+      for (int r = 0; r < NUM_RX; r++) begin
+        if (tiny_column[l]) begin
+          group.h[r][l] = random_entry(2);
+        end else if (weak_column[l]) begin
+          group.h[r][l] = '0;
+        end else begin
+          group.h[r][l] = random_entry(1500);
+          if (r == l) group.h[r][l].re = clip16(int'(group.h[r][l].re) + 20000);
+        end
+      end
+      if (tiny_column[l]) begin
+        if (group.h[0][l] == '0) group.h[0][l].re = 16'sd1;
+        for (int r = 0; r < NUM_RX; r++) begin
+          energy += longint'(group.h[r][l].re) * group.h[r][l].re +
+              longint'(group.h[r][l].im) * group.h[r][l].im;
+        end
+      end
+    end
+    if (energy > 0) group.sigma2 = SIGMA2_W'(energy << $urandom_range(7, 10));
+    else group.sigma2 = SIGMA2_W'($urandom_range(1, 1 << 16));
   endfunction
 
   // Noise that puts the column just above the ill-conditioning limit, where
@@ -229,6 +313,36 @@ module tb_qr;
     group.sigma2 = SIGMA2_W'(noise);
   endfunction
 
+  // An interferer column that is a scaled desired column plus a little noise, with tiny
+  // noise variance. Its level is dropped in about one group in ten, and then the
+  // quantized R-bar can leave a residual in its filter row that saturates, which must
+  // not erase the group.
+  function automatic void set_interferer_copy(inout group_t group, input job_cfg_t cfg,
+                                              output int column, output int other);
+    int scale;
+    int gain;
+    bit negate;
+    scale  = 1 << $urandom_range(9, 12);
+    column = int'(cfg.ns) + $urandom_range(0, int'(cfg.ni) - 1);
+    other  = $urandom_range(0, int'(cfg.ns) - 1);
+    gain   = $urandom_range(0, 5) - 2;
+    negate = 1'($urandom_range(0, 1));
+    for (int r = 0; r < NUM_RX; r++) begin
+      for (int l = 0; l < MAX_LAYERS; l++) group.h[r][l] = random_entry(scale);
+      for (int part = 0; part < 2; part++) begin
+        int value;
+        value = part ? int'(group.h[r][other].im) : int'(group.h[r][other].re);
+        value = (gain >= 0) ? value <<< gain : value >>> -gain;
+        if (negate) value = -value;
+        value += gauss(1 << $urandom_range(0, 1));
+        if (part) group.h[r][column].im = clip16(value);
+        else group.h[r][column].re = clip16(value);
+      end
+    end
+    group.sigma2 = 32'((longint'(scale) * scale) >> $urandom_range(18, 30)) +
+        32'($urandom_range(1, 3));
+  endfunction
+
   function automatic job_cfg_t make_cfg();
     job_cfg_t cfg;
     cfg = '0;
@@ -240,10 +354,38 @@ module tb_qr;
     return cfg;
   endfunction
 
+  // NI interferers after NS desired layers. The ORDER field is left random and the
+  // interferers' own modulations too, as the unit must ignore both.
+  function automatic job_cfg_t make_interference_cfg(input int ni, input logic [3:0] first,
+                                                     input logic [3:0] second);
+    job_cfg_t cfg;
+    cfg = make_cfg();
+    cfg.ni = 2'(ni);
+    cfg.ns = 3'($urandom_range(1, MAX_LAYERS - ni));
+    cfg.nt = cfg.ns + 3'(ni);
+    cfg.cand[0] = first;
+    cfg.cand[1] = (ni == 2) ? second : 4'd0;
+    return cfg;
+  endfunction
+
+  function automatic job_cfg_t random_interference_cfg();
+    return make_interference_cfg(
+        $urandom_range(
+            1, NI_MAX
+        ),
+        CAND_SETS[$urandom_range(
+            0, NUM_CAND_SETS-1
+        )],
+        CAND_SETS[$urandom_range(
+            0, NUM_CAND_SETS-1)]
+    );
+  endfunction
+
   task automatic report_mismatch(input qr_out_t got, input qr_out_t want);
     $display("tb_qr: mismatch at output %0d (cycle %0d)", compared, cycle);
     if (got.erase != want.erase) $display("  erase %b, expected %b", got.erase, want.erase);
     if (got.perm != want.perm) $display("  perm %h, expected %h", got.perm, want.perm);
+    if (got.drop != want.drop) $display("  drop %b, expected %b", got.drop, want.drop);
     for (int k = 0; k < MAX_LAYERS; k++) begin
       if (got.weight[k] != want.weight[k]) begin
         $display("  weight[%0d] %0d, expected %0d", k, got.weight[k], want.weight[k]);
@@ -287,14 +429,16 @@ module tb_qr;
       return;
     end
     check_factors(want, cfg, kind, column, ill);
-    if (kind == CH_ZERO_COLUMN && column < int'(cfg.nt)) begin
+    check_interference(want, group, cfg, kind, column, other, ill);
+    if (kind == CH_ZERO_COLUMN && column < int'(cfg.nt) &&
+        (cfg.ni == 0 || column < int'(cfg.ns))) begin
       zero_column_checked++;
       if (!want.erase[ERASE_ILL_COND]) begin
         $error("tb_qr: zero column %0d not flagged ill-conditioned", column);
         errors++;
       end
     end
-    if (kind == CH_TINY_HUGE && !cfg.order_modified && column < int'(cfg.nt) &&
+    if (kind == CH_TINY_HUGE && !cfg.order_modified && cfg.ni == 0 && column < int'(cfg.nt) &&
         other < int'(cfg.nt)) begin
       tiny_huge_checked++;
       if (!want.erase[ERASE_ILL_COND] && !want.erase[ERASE_NUMERIC]) begin
@@ -316,6 +460,11 @@ module tb_qr;
     passed = !want.erase[ERASE_ILL_COND];
     limit  = (ill == 0) ? 1.0e9 : 2048.0 * (256.0 + real'(ill)) / real'(ill);
     for (int k = 0; k < MAX_LAYERS; k++) begin
+      // A dropped level has no factor, and keeps none when the group is erased as well
+      if (cfg.ni != 0 && k >= int'(cfg.ns) && want.factor[k] == 0 &&
+          (want.drop[k] || want.erase != 0)) begin
+        continue;
+      end
       if (k >= int'(cfg.nt)) begin
         if (want.factor[k] != 0) begin
           $error("tb_qr: unused level %0d has factor %0d", k, want.factor[k]);
@@ -344,6 +493,68 @@ module tb_qr;
         near_limit_hit[cfg.mod[column]]++;
     end
     if (kind == CH_TINY_SIGMA && passed) tiny_sigma_checked++;
+  endtask
+
+  // Interference rules of the QR chapter, checked on the expected record: drops only at
+  // interferer levels and never in an erased group, a zero interferer column dropped at
+  // any threshold, a tiny one dropped from the reset threshold up, neither erasing the
+  // group, and a zero desired column still erasing it
+  task automatic check_interference(input qr_out_t want, input group_t group, input job_cfg_t cfg,
+                                    input channel_e kind, input int column, input int other,
+                                    input logic [ILL_COND_W-1:0] ill);
+    int level[MAX_LAYERS];
+    bit tiny_dropped;
+    bit both_zero;
+    both_zero = 1'b1;
+    for (int r = 0; r < NUM_RX; r++) begin
+      if (group.h[r][column] != '0 || group.h[r][other] != '0) both_zero = 1'b0;
+    end
+    for (int k = 0; k < MAX_LAYERS; k++) begin
+      if (k < int'(cfg.nt)) level[int'(want.perm[k])] = k;
+      if (want.drop[k] && (cfg.ni == 0 || k < int'(cfg.ns) || k >= int'(cfg.nt))) begin
+        $error("tb_qr: level %0d dropped outside the interferer levels", k);
+        errors++;
+      end
+    end
+    if (want.drop != '0 && want.erase != '0) begin
+      $error("tb_qr: drop %b in a group erased with %b", want.drop, want.erase);
+      errors++;
+    end
+    if (cfg.ni != 0) interference_groups++;
+    tiny_dropped = (ill >= ILL_COND_RESET);
+    case (kind)
+      CH_INTERFERER_ZERO, CH_INTERFERER_TINY: begin
+        if (kind == CH_INTERFERER_ZERO || tiny_dropped) begin
+          if (kind == CH_INTERFERER_ZERO) interferer_zero_checked++;
+          else interferer_tiny_checked++;
+          if (want.erase != '0 || !want.drop[level[column]] || $countones(want.drop) != 1) begin
+            $error("tb_qr: weak interferer column %0d gave erase %b and drop %b", column,
+                   want.erase, want.drop);
+            errors++;
+          end
+        end
+      end
+      CH_INTERFERERS_GONE: begin
+        if (cfg.ni == 2 && (tiny_dropped || both_zero)) begin
+          interferers_gone_checked++;
+          if (want.erase != '0 || !want.drop[level[column]] || !want.drop[level[other]]) begin
+            $error("tb_qr: weak interferer columns %0d and %0d gave erase %b and drop %b", column,
+                   other, want.erase, want.drop);
+            errors++;
+          end
+        end
+      end
+      CH_INTERFERER_COPY: if (want.drop != '0) interferer_copy_dropped++;
+      CH_DESIRED_ZERO: begin
+        desired_zero_checked++;
+        if (!want.erase[ERASE_ILL_COND] || want.drop != '0) begin
+          $error("tb_qr: zero desired column %0d gave erase %b and drop %b", column, want.erase,
+                 want.drop);
+          errors++;
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   // Accepted groups and their expected results
@@ -384,11 +595,17 @@ module tb_qr;
         if (latency > max_latency) max_latency = latency;
         if (latency < min_latency) min_latency = latency;
         in_flight[want.slot]--;
+        if (qr_health_dropped_levels !== 2'($countones(want.drop))) begin
+          $error("tb_qr: dropped level count %0d, expected %0d", qr_health_dropped_levels,
+                 $countones(want.drop));
+          errors++;
+        end
+        dropped_levels += $countones(want.drop);
         if (qr_rot_group !== want) begin
           report_mismatch(qr_rot_group, want);
           $display("  group %h", group);
-          $display("  nt %0d ns %0d order %0d mod %h ill %h", cfg.nt, cfg.ns, cfg.order_modified,
-                   cfg.mod, ill);
+          $display("  nt %0d ns %0d ni %0d cand %h order %0d mod %h ill %h", cfg.nt, cfg.ns,
+                   cfg.ni, cfg.cand, cfg.order_modified, cfg.mod, ill);
           $error("tb_qr: output %0d differs from the model", compared);
           errors++;
         end
@@ -563,6 +780,13 @@ module tb_qr;
     near_limit_hit = '{default: 0};
     factor_saturated = 0;
     tiny_sigma_checked = 0;
+    interferer_zero_checked = 0;
+    interferer_tiny_checked = 0;
+    interferers_gone_checked = 0;
+    desired_zero_checked = 0;
+    interferer_copy_dropped = 0;
+    interference_groups = 0;
+    dropped_levels = 0;
     ready_percent = 100;
     min_interval = 1 << 30;
     max_latency = 0;
@@ -636,6 +860,44 @@ module tb_qr;
     wait_drained();
     ill_cond = ILL_COND_RESET;
 
+    // Interference jobs with every candidate set for each interferer, on every channel kind
+    for (int ni = 1; ni <= NI_MAX; ni++) begin
+      for (int set = 0; set < NUM_CAND_SETS; set++) begin
+        job_cfg_t cfg;
+        cfg = make_interference_cfg(ni, CAND_SETS[set], CAND_SETS[(7*set+3)%NUM_CAND_SETS]);
+        run_job(1'(set % 2), cfg, 6, 10, -1);
+      end
+    end
+
+    // Zero and tiny interferers beside strong desired columns, and a zero desired column,
+    // at the reset threshold and at ILL_COND = 0 and 1
+    for (int t = 0; t < 3; t++) begin
+      wait_drained();
+      case (t)
+        0: ill_cond = ILL_COND_RESET;
+        1: ill_cond = 16'd0;
+        default: ill_cond = 16'd1;
+      endcase
+      for (int ni = 1; ni <= NI_MAX; ni++) begin
+        for (int kind = CH_INTERFERER_ZERO; kind <= CH_INTERFERER_COPY; kind++) begin
+          if (kind == CH_INTERFERERS_GONE && ni == 1) continue;
+          job_cfg_t cfg;
+          cfg = make_interference_cfg(
+              ni,
+              CAND_SETS[$urandom_range(
+                  0, NUM_CAND_SETS-1
+              )],
+              CAND_SETS[$urandom_range(
+                  0, NUM_CAND_SETS-1)]
+          );
+          run_job(1'(kind % 2), cfg,
+                  (kind == CH_INTERFERERS_GONE || kind == CH_INTERFERER_COPY) ? 16 : 8, 0, kind);
+        end
+      end
+    end
+    wait_drained();
+    ill_cond = ILL_COND_RESET;
+
     // Flush with groups in flight, then more traffic
     flush_test();
 
@@ -644,8 +906,9 @@ module tb_qr;
     // Random jobs under backpressure
     ready_percent = 40;
     while (accepted < RANDOM_GROUPS) begin
-      run_job(1'($urandom_range(0, 1)), make_cfg(), $urandom_range(4, 40), $urandom_range(0, 30),
-              -1);
+      job_cfg_t cfg;
+      cfg = ($urandom_range(0, 2) == 0) ? random_interference_cfg() : make_cfg();
+      run_job(1'($urandom_range(0, 1)), cfg, $urandom_range(4, 40), $urandom_range(0, 30), -1);
       if ($urandom_range(0, 3) == 0) ready_percent = $urandom_range(5, 100);
     end
     wait_drained();
@@ -665,9 +928,22 @@ module tb_qr;
     $display("tb_qr: %0d level factors saturated without erasure", factor_saturated);
     $display("tb_qr: %0d groups with tiny noise passed the ill-conditioning test",
              tiny_sigma_checked);
+    $display("tb_qr: %0d interference groups, %0d dropped levels", interference_groups,
+             dropped_levels);
+    $display("tb_qr: dropped interferers checked: %0d zero, %0d tiny, %0d groups with both",
+             interferer_zero_checked, interferer_tiny_checked, interferers_gone_checked);
+    $display("tb_qr: %0d zero desired columns checked for erasure", desired_zero_checked);
+    $display("tb_qr: %0d groups with a copied interferer column dropped it",
+             interferer_copy_dropped);
     if (erased_ill == 0 || erased_numeric == 0 || zero_column_checked == 0 ||
         tiny_huge_checked == 0) begin
       $error("tb_qr: an erasure reason was never exercised");
+      errors++;
+    end
+    if (interferer_zero_checked == 0 || interferer_tiny_checked == 0 ||
+        interferers_gone_checked == 0 || desired_zero_checked == 0 || dropped_levels == 0 ||
+        interferer_copy_dropped == 0) begin
+      $error("tb_qr: an interference case was never exercised");
       errors++;
     end
     if (near_limit_hit[0] == 0 || near_limit_hit[1] == 0 || near_limit_hit[2] == 0 ||

@@ -157,10 +157,14 @@ The rotation follows the job's REs in stream order. It opens a classification
 group at the job's first RE, at the first RE of every symbol, and at the first
 RE whose PRB lies G PRBs past the open group's first PRB p. The group takes the
 next 4-bit group number, which rolls over at 16 and keeps counting across
-jobs. Its window size W = min(N, 12·min(G, PRB_COUNT - p)) is known when it
-opens, so the first W REs of the group are marked as window REs without
-waiting for the group's end. Only comparisons, a subtraction and a multiply by
-12 are needed, and no division.
+jobs and flushes (the first group after a reset takes 0). Its window size
+W = min(N, 12·min(G, PRB_COUNT - p)) is known when it opens, so the first W
+REs of the group are marked as window REs without waiting for the group's
+end. Only comparisons, a subtraction and a multiply by 12 are needed, and no
+division. A job's first RE is the first one after reset, after a flush or
+after the RE marked ``last``. Every opening falls on the first RE of a channel
+group, so the rotation tracks groups once per QR record. Only the group's
+first RE carries the open bit and W, and the other REs carry W = 0.
 
 Sixteen numbers are enough. A group has at least 12 REs and is live while
 one of its REs holds a tag or more of its REs are still to come. The 128 tags
@@ -173,6 +177,7 @@ Dispatcher
 
 When the dispatcher writes an RE of an interference job into the RE store, it
 sends the classifier an intake record if the RE opens its group or abstains.
+The record's first tag and W are 0 unless its open bit is set.
 The RE is then handled as below when it reaches the head of the arrival
 queue.
 
@@ -201,7 +206,9 @@ ever held once its group has decided (an assertion checks this).
 The dispatcher keeps its own copy of every group's decision (16 entries of a
 decided bit and two modulations), written by the decision record and cleared
 when the group number is opened again. It builds a decided task's alphabets
-from it.
+from it. An interferer level that is dropped, a desired level and an unused
+level all take the one-hot of the RE's ``level_mod``, so a plain task is
+unchanged.
 
 The next task is taken in this order of priority:
 
@@ -209,11 +216,18 @@ The next task is taken in this order of priority:
 2. a released RE, the one closest to the oldest tag first,
 3. the head of the arrival queue.
 
+The tags in flight lie in the 128 tags before the next one to be allocated, so
+the oldest released RE is the first one found searching upwards, with wrap,
+from one past the newest tag written to the RE store. The search runs on the
+released set's flops one cycle ahead of the store read.
+
 The order among ready REs changes no result, because every run depends only
 on its own RE and its group's decision. The dispatcher computes each task's
 stage-1 limit S1 and starting visit count u from the run's row in the
 detection chapter's budget table. For a resume or a re-run it reads the RE
-store at the record's tag.
+store at the record's tag. Both carry the record's path, visits (as u) and
+``s1_cap_hit``, and other tasks carry zeros there. A resume has no stage-1
+search and carries S1 = 0.
 
 Classifier
 ~~~~~~~~~~

@@ -21,12 +21,15 @@ rtl/dsd_qr_solve.sv
 rtl/dsd_qr_update.sv
 rtl/dsd_qr.sv
 rtl/dsd_rotate.sv
+rtl/dsd_dispatch_wait.sv
 rtl/dsd_dispatch.sv
 rtl/dsd_node_entry.sv
 rtl/dsd_node_metric.sv
 rtl/dsd_s1_engine.sv
 rtl/dsd_s2_engine.sv
 rtl/dsd_engine.sv
+rtl/dsd_classifier_walk.sv
+rtl/dsd_classifier.sv
 rtl/dsd_llr.sv
 rtl/dsd_rob.sv
 rtl/dsd_packer.sv

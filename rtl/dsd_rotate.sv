@@ -4,7 +4,9 @@
 // so 32 multipliers give one RE every two cycles. Issue is limited by credits
 // for the output FIFO, so the pipeline itself never stalls. At the FIFO head
 // each RE allocates its reorder-buffer tag and then waits in a two-entry
-// buffer for the dispatcher.
+// buffer for the dispatcher. In an interference job, each group record also
+// opens or continues a classification group, and its four REs carry the group
+// number and their window bits.
 module dsd_rotate
   import dsd_pkg::*;
 (
@@ -14,7 +16,7 @@ module dsd_rotate
     input logic                     jp_flush,
 
     // Groups and samples
-    // The group position and the sample slot are only checked by assertions
+    // The sample slot is only checked by assertions
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic    qr_rot_valid,
     output logic    rot_qr_ready,
@@ -55,6 +57,11 @@ module dsd_rotate
   localparam int STAGES = 8;
   localparam logic signed [ROUND_W-1:0] SAT_MAX = ROUND_W'(32767);
   localparam logic signed [ROUND_W-1:0] SAT_MIN = -ROUND_W'(32768);
+  localparam int PRB_SUM_W = PRB_W + 1;
+  localparam int RES_PER_PRB = GROUP_RES * GROUPS_PER_PRB;
+  // From this many PRBs on, 12 REs per PRB always cover the largest window
+  localparam int FULL_WINDOW_PRBS = VOTE_N_MAX / RES_PER_PRB + 1;
+  localparam logic [VOTE_N_W-1:0] COUNT_MAX = VOTE_N_W'(VOTE_N_MAX);
 
   // What an RE carries besides its samples
   typedef struct packed {
@@ -68,7 +75,22 @@ module dsd_rotate
     cplx16_t [NUM_RBAR-1:0] rbar;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;
     logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;
+    logic [MAX_LAYERS-1:0] drop;
+    logic [2:0] ns;
+    logic [MAX_LAYERS-1:0] level_interferer;
+    logic [MAX_LAYERS-1:0] level_index;
+    logic [CLS_GROUP_W-1:0] cls_group;
+    logic cls_window;
+    logic cls_open;
+    logic [VOTE_N_W-1:0] cls_size;
   } re_meta_t;
+
+  // Window position of a channel group's four REs
+  typedef struct packed {
+    logic open;
+    logic [GROUP_RES-1:0] window;
+    logic [VOTE_N_W-1:0] size;
+  } group_window_t;
 
   typedef struct packed {
     re_meta_t meta;
@@ -117,6 +139,32 @@ module dsd_rotate
   logic group_take;
   logic [CREDIT_W-1:0] in_flight_q;
   re_meta_t group_meta_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_cfg_t group_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Classification groups in stream order
+  logic track_start_q;
+  logic [CLS_GROUP_W-1:0] track_group_q;
+  logic [CLS_GROUP_W-1:0] track_next_q;
+  logic [SYM_W-1:0] track_symbol_q;
+  logic [PRB_SUM_W-1:0] track_end_q;
+  logic [VOTE_N_W-1:0] track_count_q;
+  logic [VOTE_N_W-1:0] track_size_q;
+  logic take_interference;
+  logic [SYM_W-1:0] group_symbol_q;
+  logic [PRB_W-1:0] group_prb_q;
+  logic [SUB_W-1:0] group_sub_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_cfg_t window_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic group_interference;
+  logic group_opens;
+  logic group_end;
+  logic [VOTE_N_W-1:0] group_offset;
+  logic [VOTE_N_W-1:0] group_size;
+  logic [VOTE_N_W-1:0] open_size;
+  group_window_t group_window;
 
   // Pipeline, stage p0 holds the operands
   logic [STAGES-1:0] valid_q;
@@ -168,6 +216,32 @@ module dsd_rotate
     return IQ_W'(value);
   endfunction
 
+  // Highest-order candidate, the grid of an interferer level
+  function automatic mod_e finest(input logic [CAND_W-1:0] cand);
+    finest = MOD_QPSK;
+    for (int m = 1; m < CAND_W; m++) begin
+      if (cand[m]) begin
+        finest = mod_e'(m);
+      end
+    end
+  endfunction
+
+  // W = min(N, 12 min(G, PRB_COUNT - p)) for a group opening at PRB p
+  function automatic logic [VOTE_N_W-1:0] window_size(
+      input logic [PRB_W-1:0] prb_count, input logic [GROUP_PRBS_W-1:0] group_prbs,
+      input logic [VOTE_N_W-1:0] vote_n, input logic [PRB_W-1:0] prb);
+    logic [GROUP_PRBS_W-1:0] left;
+    logic [GROUP_PRBS_W-1:0] span;
+    logic [VOTE_N_W-1:0] res;
+    left = (prb_count > prb) ? prb_count - prb : '0;
+    span = (left < group_prbs) ? left : group_prbs;
+    if (span >= GROUP_PRBS_W'(FULL_WINDOW_PRBS)) begin
+      return vote_n;
+    end
+    res = VOTE_N_W'({span[2:0], 3'b000}) + VOTE_N_W'({span[2:0], 2'b00});
+    return (res < vote_n) ? res : vote_n;
+  endfunction
+
   // Input side
   // The credit count alone keeps the FIFO from overflowing; its ready only adds
   // an interlock for the first cycle after reset
@@ -180,21 +254,89 @@ module dsd_rotate
                                   (pass_q && (re_index_q == LAST_RE)));
   assign group_take = qr_rot_valid && rot_qr_ready && !jp_flush;
 
+  assign group_cfg = jp_cfg[qr_rot_group.slot];
+
   always_comb begin
     group_meta_next.slot = qr_rot_group.slot;
     group_meta_next.last = 1'b0;
-    group_meta_next.nt = jp_cfg[qr_rot_group.slot].nt;
+    group_meta_next.nt = group_cfg.nt;
     group_meta_next.erase = qr_rot_group.erase;
     group_meta_next.perm = qr_rot_group.perm;
-    group_meta_next.layer_mod = jp_cfg[qr_rot_group.slot].mod;
+    group_meta_next.layer_mod = group_cfg.mod;
     group_meta_next.rbar = qr_rot_group.rbar;
     group_meta_next.weight = qr_rot_group.weight;
     group_meta_next.factor = qr_rot_group.factor;
+    group_meta_next.drop = qr_rot_group.drop;
+    group_meta_next.ns = take_interference ? group_cfg.ns : group_cfg.nt;
+    // Interferer i = perm[k] - NS is 0 or 1, so its low bit names it
     for (int k = 0; k < MAX_LAYERS; k++) begin
-      if (k < int'(jp_cfg[qr_rot_group.slot].nt)) begin
-        group_meta_next.level_mod[k] = jp_cfg[qr_rot_group.slot].mod[qr_rot_group.perm[k]];
+      logic interferer;
+      interferer = qr_rot_group.perm[k][0] ^ group_cfg.ns[0];
+      group_meta_next.level_interferer[k] = take_interference && (k >= int'(group_cfg.ns)) &&
+                                            (k < int'(group_cfg.nt));
+      group_meta_next.level_index[k] = group_meta_next.level_interferer[k] && interferer;
+      if (group_meta_next.level_interferer[k]) begin
+        group_meta_next.level_mod[k] = finest(group_cfg.cand[interferer]);
+      end else if (k < int'(group_cfg.nt)) begin
+        group_meta_next.level_mod[k] = group_cfg.mod[qr_rot_group.perm[k]];
       end else begin
         group_meta_next.level_mod[k] = MOD_QPSK;
+      end
+    end
+    group_meta_next.cls_group  = '0;
+    group_meta_next.cls_window = 1'b0;
+    group_meta_next.cls_open   = 1'b0;
+    group_meta_next.cls_size   = '0;
+  end
+
+  // Window tracking
+  // Groups only open on the first RE of a channel group. The group record's
+  // position is registered at the take and its window worked out from there
+  // while its REs issue, which keeps the input ports off these paths. The
+  // tracking state moves on when the group's last RE issues.
+  assign take_interference = group_cfg.ni != '0;
+  assign window_cfg = jp_cfg[group_meta_q.slot];
+  assign group_interference = window_cfg.ni != '0;
+  assign group_opens = group_interference &&
+                       (track_start_q || (group_symbol_q != track_symbol_q) ||
+                        ((group_sub_q == '0) && (PRB_SUM_W'(group_prb_q) == track_end_q)));
+  assign open_size = window_size(
+      window_cfg.prb_count, window_cfg.group_prbs, window_cfg.vote_n, group_prb_q
+  );
+  assign group_offset = group_opens ? '0 : track_count_q;
+  assign group_size = group_opens ? open_size : track_size_q;
+  assign group_end = issue_second && (re_index_q == LAST_RE);
+
+  always_comb begin
+    group_window.open = group_opens;
+    group_window.size = group_size;
+    for (int e = 0; e < GROUP_RES; e++) begin
+      group_window.window[e] = group_interference && ((group_offset + VOTE_N_W'(e)) < group_size);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_start_q  <= 1'b1;
+      track_group_q  <= '0;
+      track_next_q   <= '0;
+      track_symbol_q <= '0;
+      track_end_q    <= '0;
+      track_count_q  <= '0;
+      track_size_q   <= '0;
+    end else if (jp_flush) begin
+      track_start_q <= 1'b1;
+    end else if (group_end) begin
+      track_start_q <= group_last_q;
+      if (group_opens) begin
+        track_group_q  <= track_next_q;
+        track_next_q   <= track_next_q + 1'b1;
+        track_symbol_q <= group_symbol_q;
+        track_end_q    <= PRB_SUM_W'(group_prb_q) + PRB_SUM_W'(window_cfg.group_prbs);
+        track_count_q  <= VOTE_N_W'(GROUP_RES);
+        track_size_q   <= open_size;
+      end else if (group_interference && (track_count_q < COUNT_MAX)) begin
+        track_count_q <= track_count_q + VOTE_N_W'(GROUP_RES);
       end
     end
   end
@@ -229,10 +371,13 @@ module dsd_rotate
 
   always_ff @(posedge clk) begin
     if (group_take) begin
-      filt_q       <= qr_rot_group.filt;
-      filt_exp_q   <= qr_rot_group.filt_exp;
-      group_last_q <= qr_rot_group.last;
-      group_meta_q <= group_meta_next;
+      filt_q         <= qr_rot_group.filt;
+      filt_exp_q     <= qr_rot_group.filt_exp;
+      group_last_q   <= qr_rot_group.last;
+      group_meta_q   <= group_meta_next;
+      group_symbol_q <= qr_rot_group.symbol;
+      group_prb_q    <= qr_rot_group.prb;
+      group_sub_q    <= qr_rot_group.sub;
     end
     if (issue_first) begin
       y_hold_q <= inbuf_rot_rx.y;
@@ -255,6 +400,16 @@ module dsd_rotate
       pass_stage_q[0] <= pass_q;
       meta_q[0] <= group_meta_q;
       meta_q[0].last <= group_last_q && (re_index_q == LAST_RE);
+      meta_q[0].cls_window <= group_window.window[re_index_q];
+      meta_q[0].cls_open <= group_window.open && (re_index_q == '0);
+      meta_q[0].cls_size <= (group_window.open && (re_index_q == '0)) ? group_window.size : '0;
+      if (!group_interference) begin
+        meta_q[0].cls_group <= '0;
+      end else if (group_opens) begin
+        meta_q[0].cls_group <= track_next_q;
+      end else begin
+        meta_q[0].cls_group <= track_group_q;
+      end
       y_p0 <= issue_first ? inbuf_rot_rx.y : y_hold_q;
       for (int lane = 0; lane < LANES; lane++) begin
         filt_p0[lane]   <= filt_q[LANES*int'(pass_q)+lane];
@@ -431,6 +586,7 @@ module dsd_rotate
     rot_rob_alloc_meta.slot = out_data.meta.slot;
     rot_rob_alloc_meta.last = out_data.meta.last;
     rot_rob_alloc_meta.nt = out_data.meta.nt;
+    rot_rob_alloc_meta.ns = out_data.meta.ns;
     rot_rob_alloc_meta.perm = out_data.meta.perm;
     rot_rob_alloc_meta.layer_mod = out_data.meta.layer_mod;
   end
@@ -446,6 +602,14 @@ module dsd_rotate
     disp_next.rbar = out_data.meta.rbar;
     disp_next.weight = out_data.meta.weight;
     disp_next.factor = out_data.meta.factor;
+    disp_next.drop = out_data.meta.drop;
+    disp_next.ns = out_data.meta.ns;
+    disp_next.level_interferer = out_data.meta.level_interferer;
+    disp_next.level_index = out_data.meta.level_index;
+    disp_next.cls_group = out_data.meta.cls_group;
+    disp_next.cls_window = out_data.meta.cls_window;
+    disp_next.cls_open = out_data.meta.cls_open;
+    disp_next.cls_size = out_data.meta.cls_size;
   end
 
   // Two-entry buffer to the dispatcher

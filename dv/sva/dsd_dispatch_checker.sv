@@ -4,25 +4,44 @@ module dsd_dispatch_checker
 #(
     parameter int NUM_ENGINES = 16
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input job_cfg_t [  NUM_SLOTS-1:0] jp_cfg,
-    input logic                       jp_flush,
-    input logic                       rot_disp_valid,
-    input logic                       disp_rot_ready,
-    input re_t                        rot_disp_re,
-    input logic     [NUM_ENGINES-1:0] disp_eng_valid,
-    input logic     [NUM_ENGINES-1:0] eng_disp_ready,
-    input task_t                      disp_eng_task,
-    input logic                       disp_llr_erase_valid,
-    input logic                       llr_disp_erase_ready,
-    input erasure_t                   disp_llr_erase,
-    input logic                       disp_idle,
-    input logic                       store_read,
-    input logic     [      TAG_W-1:0] store_read_index,
-    input logic                       re_advance_p1,
-    input logic     [      TAG_W-1:0] re_index_p1,
-    input logic                       task_valid_p2
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input job_cfg_t      [     NUM_SLOTS-1:0]                  jp_cfg,
+    input logic                                                jp_flush,
+    input logic                                                rot_disp_valid,
+    input logic                                                disp_rot_ready,
+    input re_t                                                 rot_disp_re,
+    input logic          [   NUM_ENGINES-1:0]                  disp_eng_valid,
+    input logic          [   NUM_ENGINES-1:0]                  eng_disp_ready,
+    input task_t                                               disp_eng_task,
+    input logic                                                disp_llr_erase_valid,
+    input logic                                                llr_disp_erase_ready,
+    input erasure_t                                            disp_llr_erase,
+    input logic                                                disp_idle,
+    input logic                                                disp_cls_intake_valid,
+    input cls_intake_t                                         disp_cls_intake,
+    input logic                                                cls_disp_decision_valid,
+    input cls_decision_t                                       cls_disp_decision,
+    input logic                                                cls_disp_rerun_valid,
+    input logic                                                disp_cls_rerun_ready,
+    input rerun_t                                              cls_disp_rerun,
+    input logic                                                disp_health_rerun,
+    input logic                                                disp_health_resume,
+    input logic                                                store_read,
+    input logic          [         TAG_W-1:0]                  store_read_index,
+    input logic                                                re_load_p1,
+    input logic                                                rerun_take,
+    input logic                                                release_take,
+    input logic                                                queue_pop,
+    input logic                                                queue_out_valid,
+    input logic                                                task_valid_p2,
+    input logic          [     ROB_DEPTH-1:0]                  held,
+    input logic          [     ROB_DEPTH-1:0]                  released,
+    input logic          [     ROB_DEPTH-1:0][CLS_GROUP_W-1:0] tag_group,
+    input logic          [NUM_CLS_GROUPS-1:0]                  decided,
+    input logic                                                release_valid,
+    input logic                                                pick_load,
+    input logic          [         TAG_W-1:0]                  pick_index
 );
 
   logic store_write;
@@ -95,8 +114,19 @@ module dsd_dispatch_checker
       disp_idle |-> (disp_eng_valid == '0) && !disp_llr_erase_valid && !task_valid_p2)
   else $error("dsd_dispatch: idle while offering a record");
 
-  // Store entries from write until they leave stage 1
-  logic [ROB_DEPTH-1:0] stored_q;
+  // Every RE runs once, or twice with a re-run record between its runs
+  typedef enum logic [1:0] {
+    RE_FREE,
+    RE_STORED,
+    RE_PARKED,
+    RE_RERUN
+  } re_state_e;
+
+  re_state_e [ROB_DEPTH-1:0] state_q;
+  logic [ROB_DEPTH-1:0] plain_q;
+  logic [ROB_DEPTH-1:0] slot_q;
+  logic [ROB_DEPTH-1:0][CLS_GROUP_W-1:0] group_q;
+  logic [TAG_W-1:0] newest_q;
 
   assert_read_not_written :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -105,27 +135,145 @@ module dsd_dispatch_checker
 
   assert_read_stored :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !jp_flush && store_read |-> stored_q[store_read_index])
+      !jp_flush && store_read |-> state_q[store_read_index] != RE_FREE)
   else $error("dsd_dispatch: read of an empty store entry");
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stored_q <= '0;
+      state_q <= '{default: RE_FREE};
     end else if (jp_flush) begin
-      stored_q <= '0;
+      state_q <= '{default: RE_FREE};
     end else begin
-      if (re_advance_p1) begin
-        stored_q[re_index_p1] <= 1'b0;
+      if (erase_handshake) begin
+        assert (state_q[disp_llr_erase.tag.index] == RE_STORED)
+        else $error("dsd_dispatch: erasure %0h sent twice or after a run", disp_llr_erase.tag);
+        state_q[disp_llr_erase.tag.index] <= RE_FREE;
+      end
+      if (task_handshake) begin
+        if (disp_eng_task.run == RUN_EXTENDED) begin
+          assert (state_q[disp_eng_task.tag.index] == RE_STORED)
+          else $error("dsd_dispatch: extended task %0h not a stored RE", disp_eng_task.tag);
+          state_q[disp_eng_task.tag.index] <= RE_PARKED;
+        end else if (disp_eng_task.run == RUN_RESUME || disp_eng_task.visits_start != '0) begin
+          assert (state_q[disp_eng_task.tag.index] == RE_RERUN)
+          else
+            $error("dsd_dispatch: second run of %0h without its re-run record", disp_eng_task.tag);
+          state_q[disp_eng_task.tag.index] <= RE_FREE;
+        end else begin
+          assert (state_q[disp_eng_task.tag.index] == RE_STORED)
+          else $error("dsd_dispatch: decided task %0h not a stored RE", disp_eng_task.tag);
+          state_q[disp_eng_task.tag.index] <= RE_FREE;
+        end
+      end
+      if (cls_disp_rerun_valid && disp_cls_rerun_ready) begin
+        assert (state_q[cls_disp_rerun.tag.index] == RE_PARKED)
+        else
+          $error(
+              "dsd_dispatch: re-run record %0h for an RE that is not parked", cls_disp_rerun.tag
+          );
+        state_q[cls_disp_rerun.tag.index] <= RE_RERUN;
       end
       if (store_write) begin
-        assert (!stored_q[rot_disp_re.tag.index])
+        assert (state_q[rot_disp_re.tag.index] == RE_FREE)
         else $error("dsd_dispatch: RE written over a stored entry %0d", rot_disp_re.tag.index);
-        stored_q[rot_disp_re.tag.index] <= 1'b1;
+        state_q[rot_disp_re.tag.index] <= RE_STORED;
       end
     end
   end
 
-  // Tasks and erasures each leave in arrival order
+  always_ff @(posedge clk) begin
+    if (store_write) begin
+      plain_q[rot_disp_re.tag.index] <= jp_cfg[rot_disp_re.slot].ni == '0;
+      slot_q[rot_disp_re.tag.index] <= rot_disp_re.slot;
+      group_q[rot_disp_re.tag.index] <= rot_disp_re.cls_group;
+      newest_q <= rot_disp_re.tag.index;
+    end
+  end
+
+  // A re-run record belongs to a parked RE, so its group is live
+  assert_rerun_live_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !jp_flush && cls_disp_rerun_valid && disp_cls_rerun_ready |->
+      (state_q[cls_disp_rerun.tag.index] == RE_PARKED) &&
+      (group_q[cls_disp_rerun.tag.index] == cls_disp_rerun.cls_group) &&
+      (slot_q[cls_disp_rerun.tag.index] == cls_disp_rerun.slot))
+  else $error("dsd_dispatch: re-run record for an RE outside a live group");
+
+  assert_rerun_handshake :
+  assert property (@(posedge clk) disable iff (!rst_n) jp_flush |-> !disp_cls_rerun_ready)
+  else $error("dsd_dispatch: re-run record taken during a flush");
+
+  // Held and released REs against the decisions
+  for (genvar t = 0; t < ROB_DEPTH; t++) begin : g_tag
+    assert_not_held_when_decided :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        held[t] |-> !decided[tag_group[t]] && !released[t])
+    else $error("dsd_dispatch: tag %0d held after its group decided", t);
+
+    assert_released_when_decided :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        released[t] |-> decided[tag_group[t]] && (state_q[t] == RE_STORED))
+    else $error("dsd_dispatch: tag %0d released without a decision", t);
+  end
+
+  // Read priority: re-run record, released RE, arrival queue
+  assert_rerun_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      re_load_p1 && cls_disp_rerun_valid |-> rerun_take && !release_take && !queue_pop)
+  else $error("dsd_dispatch: re-run record passed over");
+
+  assert_release_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      re_load_p1 && !cls_disp_rerun_valid && release_valid |-> release_take && !queue_pop)
+  else $error("dsd_dispatch: released RE passed over");
+
+  assert_queue_third :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      re_load_p1 && !cls_disp_rerun_valid && !release_valid && queue_out_valid |-> queue_pop)
+  else $error("dsd_dispatch: arrival queue passed over");
+
+  // The released RE taken next is the first after the newest tag
+  function automatic logic [TAG_W-1:0] oldest_released(input logic [ROB_DEPTH-1:0] set,
+                                                       input logic [TAG_W-1:0] newest);
+    for (int step = 1; step <= ROB_DEPTH; step++) begin
+      logic [TAG_W-1:0] index;
+      index = newest + TAG_W'(step);
+      if (set[index]) return index;
+    end
+    return '0;
+  endfunction
+
+  assert_release_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !jp_flush && pick_load |-> pick_index == oldest_released(
+      released, newest_q
+  ))
+  else $error("dsd_dispatch: released RE taken out of age order");
+
+  // Health strobes follow the handshakes of second runs
+  assert_health_resume :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_health_resume == $past(
+      task_handshake && disp_eng_task.run == RUN_RESUME
+  ))
+  else $error("dsd_dispatch: resume strobe without its task");
+
+  assert_health_rerun :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_health_rerun == $past(
+      task_handshake && disp_eng_task.run == RUN_DECIDED && disp_eng_task.visits_start != '0
+  ))
+  else $error("dsd_dispatch: re-run strobe without its task");
+
+  // Idle only when no RE waits for a run
+  always_ff @(posedge clk) begin
+    if (rst_n && !jp_flush && disp_idle) begin
+      for (int t = 0; t < ROB_DEPTH; t++) begin
+        assert (state_q[t] == RE_FREE || state_q[t] == RE_PARKED)
+        else $error("dsd_dispatch: idle while tag %0d waits", t);
+      end
+    end
+  end
+
+  // Plain tasks and all erasures each leave in arrival order
   tag_t task_order [$];
   tag_t erase_order[$];
 
@@ -141,7 +289,7 @@ module dsd_dispatch_checker
         assert (task_order.size() == 0 && erase_order.size() == 0)
         else $error("dsd_dispatch: idle with REs still owed");
       end
-      if (task_handshake) begin
+      if (task_handshake && plain_q[disp_eng_task.tag.index]) begin
         if (task_order.size() == 0) begin
           $error("dsd_dispatch: task %0h dispatched without a stored RE", disp_eng_task.tag);
         end else begin
@@ -172,7 +320,7 @@ module dsd_dispatch_checker
       if (store_write) begin
         if (rot_disp_re.erase != '0) begin
           erase_order.push_back(rot_disp_re.tag);
-        end else begin
+        end else if (jp_cfg[rot_disp_re.slot].ni == '0) begin
           task_order.push_back(rot_disp_re.tag);
         end
       end
@@ -184,23 +332,42 @@ endmodule
 bind dsd_dispatch dsd_dispatch_checker #(
     .NUM_ENGINES(NUM_ENGINES)
 ) u_dsd_dispatch_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .jp_cfg              (jp_cfg),
-    .jp_flush            (jp_flush),
-    .rot_disp_valid      (rot_disp_valid),
-    .disp_rot_ready      (disp_rot_ready),
-    .rot_disp_re         (rot_disp_re),
-    .disp_eng_valid      (disp_eng_valid),
-    .eng_disp_ready      (eng_disp_ready),
-    .disp_eng_task       (disp_eng_task),
-    .disp_llr_erase_valid(disp_llr_erase_valid),
-    .llr_disp_erase_ready(llr_disp_erase_ready),
-    .disp_llr_erase      (disp_llr_erase),
-    .disp_idle           (disp_idle),
-    .store_read          (store_read),
-    .store_read_index    (store_read_index),
-    .re_advance_p1       (re_advance_p1),
-    .re_index_p1         (re_index_p1),
-    .task_valid_p2       (task_valid_p2)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .jp_cfg                 (jp_cfg),
+    .jp_flush               (jp_flush),
+    .rot_disp_valid         (rot_disp_valid),
+    .disp_rot_ready         (disp_rot_ready),
+    .rot_disp_re            (rot_disp_re),
+    .disp_eng_valid         (disp_eng_valid),
+    .eng_disp_ready         (eng_disp_ready),
+    .disp_eng_task          (disp_eng_task),
+    .disp_llr_erase_valid   (disp_llr_erase_valid),
+    .llr_disp_erase_ready   (llr_disp_erase_ready),
+    .disp_llr_erase         (disp_llr_erase),
+    .disp_idle              (disp_idle),
+    .disp_cls_intake_valid  (disp_cls_intake_valid),
+    .disp_cls_intake        (disp_cls_intake),
+    .cls_disp_decision_valid(cls_disp_decision_valid),
+    .cls_disp_decision      (cls_disp_decision),
+    .cls_disp_rerun_valid   (cls_disp_rerun_valid),
+    .disp_cls_rerun_ready   (disp_cls_rerun_ready),
+    .cls_disp_rerun         (cls_disp_rerun),
+    .disp_health_rerun      (disp_health_rerun),
+    .disp_health_resume     (disp_health_resume),
+    .store_read             (store_read),
+    .store_read_index       (store_read_index),
+    .re_load_p1             (re_load_p1),
+    .rerun_take             (rerun_take),
+    .release_take           (release_take),
+    .queue_pop              (queue_pop),
+    .queue_out_valid        (queue_out_valid),
+    .task_valid_p2          (task_valid_p2),
+    .held                   (u_wait.held_q),
+    .released               (u_wait.released_q),
+    .tag_group              (u_wait.tag_group_q),
+    .decided                (u_wait.decided_q),
+    .release_valid          (release_valid),
+    .pick_load              (u_wait.pick_load),
+    .pick_index             (u_wait.pick_index)
 );

@@ -121,6 +121,40 @@ module dsd_rotate_checker
       alloc_fire && rot_rob_alloc_meta.last |-> re_in_group_q == 2'd3)
   else $error("dsd_rotate: job end not on the fourth RE of a group");
 
+  // Window bits run from a group's first RE without a gap
+  logic prev_window_q;
+  logic [CLS_GROUP_W-1:0] prev_group_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_window_q <= 1'b0;
+      prev_group_q  <= '0;
+    end else if (jp_flush) begin
+      prev_window_q <= 1'b0;
+    end else if (disp_fire) begin
+      prev_window_q <= rot_disp_re.cls_window;
+      prev_group_q  <= rot_disp_re.cls_group;
+    end
+  end
+
+  assert_window_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_fire && rot_disp_re.cls_window && !rot_disp_re.cls_open |->
+      prev_window_q && (prev_group_q == rot_disp_re.cls_group))
+  else $error("dsd_rotate: window RE after the end of its group's window");
+
+  assert_size_on_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_fire |-> (rot_disp_re.cls_open ? (rot_disp_re.cls_size <= VOTE_N_W'(VOTE_N_MAX)) :
+                                            (rot_disp_re.cls_size == '0)))
+  else $error("dsd_rotate: window size out of range or off the group's first RE");
+
+  assert_interferers_above_ns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      disp_fire |-> (rot_disp_re.ns <= rot_disp_re.nt) &&
+                    ((rot_disp_re.level_interferer & ((4'b1 << rot_disp_re.ns) - 4'b1)) == '0))
+  else $error("dsd_rotate: interferer level below NS");
+
   assert_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       rot_idle |-> !rot_rob_alloc_valid && !rot_disp_valid)

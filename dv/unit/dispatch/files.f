@@ -1,6 +1,7 @@
 rtl/dsd_pkg.sv
 rtl/dsd_ram_1r1w.sv
 rtl/dsd_fifo.sv
+rtl/dsd_dispatch_wait.sv
 rtl/dsd_dispatch.sv
 dv/sva/dsd_fifo_checker.sv
 dv/sva/dsd_dispatch_checker.sv

@@ -3,7 +3,7 @@ module tb_rotate;
   import dsd_pkg::*;
   import dsd_model_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 1000000;
   localparam int RANDOM_GROUPS = 600;
 
   logic clk;
@@ -66,6 +66,28 @@ module tb_rotate;
   bit long_alloc_stall;
   bit discard;
 
+  // Window reference, run on every group the rotation takes
+  typedef struct packed {
+    logic [CLS_GROUP_W-1:0] cls_group;
+    logic cls_window;
+    logic cls_open;
+    logic [VOTE_N_W-1:0] cls_size;
+  } cls_fields_t;
+
+  cls_fields_t expect_cls[$];
+  bit ref_job_start;
+  int ref_next_group;
+  int ref_group;
+  int ref_symbol;
+  int ref_block;
+  int ref_count;
+  int ref_size;
+  int opens_seen;
+  int window_res_seen;
+  int short_groups_seen;
+  int interference_res;
+  int cut_windows;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -81,6 +103,105 @@ module tb_rotate;
       end
     end
   end
+
+  function automatic mod_e finest_of(input logic [CAND_W-1:0] cand);
+    mod_e top;
+    top = MOD_QPSK;
+    for (int m = 0; m < CAND_W; m++) begin
+      if (cand[m]) top = mod_e'(m);
+    end
+    return top;
+  endfunction
+
+  // Groups as the detection chapter counts them: PRB blocks of G within a
+  // symbol, numbered by an integer division, and W from its formula
+  task automatic reference_window(input qr_out_t group);
+    job_cfg_t cfg;
+    int block;
+    cfg = jp_cfg[group.slot];
+    if (cfg.ni == 0) begin
+      for (int e = 0; e < GROUP_RES; e++) expect_cls.push_back('0);
+      ref_job_start = group.last;
+      return;
+    end
+    block = int'(group.prb) / int'(cfg.group_prbs);
+    for (int e = 0; e < GROUP_RES; e++) begin
+      cls_fields_t fields;
+      fields = '0;
+      if (e == 0 && (ref_job_start || int'(group.symbol) != ref_symbol || block != ref_block)) begin
+        int first_prb;
+        int span;
+        first_prb = block * int'(cfg.group_prbs);
+        span = int'(cfg.prb_count) - first_prb;
+        if (int'(cfg.group_prbs) < span) span = int'(cfg.group_prbs);
+        if (ref_count < ref_size) cut_windows++;
+        ref_size = (12 * span < int'(cfg.vote_n)) ? 12 * span : int'(cfg.vote_n);
+        ref_group = ref_next_group;
+        ref_next_group = (ref_next_group + 1) % NUM_CLS_GROUPS;
+        ref_symbol = int'(group.symbol);
+        ref_block = block;
+        ref_count = 0;
+        ref_job_start = 1'b0;
+        fields.cls_open = 1'b1;
+        fields.cls_size = VOTE_N_W'(ref_size);
+        opens_seen++;
+        if (ref_size < int'(cfg.vote_n)) short_groups_seen++;
+      end
+      fields.cls_group  = CLS_GROUP_W'(ref_group);
+      fields.cls_window = ref_count < ref_size;
+      window_res_seen += int'(fields.cls_window);
+      interference_res++;
+      ref_count++;
+      expect_cls.push_back(fields);
+    end
+    ref_job_start = group.last;
+  endtask
+
+  function automatic string differences(input re_t got, input re_t want);
+    string text;
+    text = "";
+    if (got.tag !== want.tag) text = {text, " tag"};
+    if (got.slot !== want.slot || got.erase !== want.erase || got.nt !== want.nt) begin
+      text = {text, " slot, erase or nt"};
+    end
+    if (got.level_mod !== want.level_mod)
+      text = {text, $sformatf(" level_mod %h/%h", got.level_mod, want.level_mod)};
+    if (got.ybar !== want.ybar) text = {text, " ybar"};
+    if (got.rbar !== want.rbar || got.weight !== want.weight || got.factor !== want.factor) begin
+      text = {text, " rbar, weight or factor"};
+    end
+    if (got.drop !== want.drop || got.ns !== want.ns) text = {text, " drop or ns"};
+    if (got.level_interferer !== want.level_interferer || got.level_index !== want.level_index) begin
+      text = {
+        text,
+        $sformatf(
+            " interferers %b/%b %b/%b",
+            got.level_interferer,
+            want.level_interferer,
+            got.level_index,
+            want.level_index
+        )
+      };
+    end
+    if (got.cls_group !== want.cls_group || got.cls_window !== want.cls_window ||
+        got.cls_open !== want.cls_open || got.cls_size !== want.cls_size) begin
+      text = {
+        text,
+        $sformatf(
+            " group %0d/%0d window %b/%b open %b/%b size %0d/%0d",
+            got.cls_group,
+            want.cls_group,
+            got.cls_window,
+            want.cls_window,
+            got.cls_open,
+            want.cls_open,
+            got.cls_size,
+            want.cls_size
+        )
+      };
+    end
+    return text;
+  endfunction
 
   function automatic logic [15:0] random_sample(input int kind);
     case (kind)
@@ -150,21 +271,43 @@ module tb_rotate;
   endtask
 
   // One random group and its four REs, queued with their expected records
-  task automatic add_group(input int slot, input bit last);
+  task automatic add_group(input int slot, input bit last, input int symbol = -1,
+                           input int prb = -1, input int sub = -1);
     qr_out_t group;
     int kind;
     logic [2:0] nt;
+    job_cfg_t cfg;
+    int order[MAX_LAYERS];
     kind = $urandom % 4;
-    nt = jp_cfg[slot].nt;
+    cfg = jp_cfg[slot];
+    nt = cfg.nt;
     group = '0;
     group.slot = SLOT_W'(slot);
     group.last = last;
-    group.symbol = SYM_W'($urandom);
-    group.prb = PRB_W'($urandom);
-    group.sub = SUB_W'($urandom % 3);
+    group.symbol = (symbol < 0) ? SYM_W'($urandom) : SYM_W'(symbol);
+    group.prb = (prb < 0) ? PRB_W'($urandom) : PRB_W'(prb);
+    group.sub = (sub < 0) ? SUB_W'($urandom % 3) : SUB_W'(sub);
     group.erase = ($urandom % 4 == 0) ? ERASE_W'($urandom) & ~(ERASE_W'(1) << ERASE_NUMERIC) : '0;
+    // Modified order in an interference job: desired layers below NS, the
+    // interferers above, each part shuffled
+    for (int k = 0; k < MAX_LAYERS; k++) order[k] = k;
+    if (cfg.ni != 0) begin
+      for (int k = int'(cfg.ns) - 1; k > 0; k--) begin
+        int j;
+        int swap;
+        j = $urandom % (k + 1);
+        swap = order[k];
+        order[k] = order[j];
+        order[j] = swap;
+      end
+      if (cfg.ni == 2 && ($urandom % 2)) begin
+        order[cfg.ns]   = int'(cfg.ns) + 1;
+        order[cfg.ns+1] = int'(cfg.ns);
+      end
+    end
     for (int k = 0; k < MAX_LAYERS; k++) begin
-      group.perm[k] = 2'($urandom);
+      group.perm[k] = (cfg.ni != 0) ? 2'(order[k]) : 2'($urandom);
+      if (cfg.ni != 0 && k >= int'(cfg.ns) && k < int'(nt)) group.drop[k] = ($urandom % 3 == 0);
       for (int r = 0; r < NUM_RX; r++) begin
         group.filt[k][r].re = random_sample(kind);
         group.filt[k][r].im = random_sample(kind);
@@ -201,8 +344,18 @@ module tb_rotate;
       re.erase = group.erase;
       re.erase[ERASE_NUMERIC] = saturated;
       re.nt = nt;
+      re.ns = (cfg.ni != 0) ? cfg.ns : nt;
+      re.drop = group.drop;
       for (int k = 0; k < MAX_LAYERS; k++) begin
-        re.level_mod[k] = (k < int'(nt)) ? jp_cfg[slot].mod[group.perm[k]] : MOD_QPSK;
+        if (cfg.ni != 0 && k >= int'(cfg.ns) && k < int'(nt)) begin
+          int interferer;
+          interferer = int'(group.perm[k]) - int'(cfg.ns);
+          re.level_interferer[k] = 1'b1;
+          re.level_index[k] = 1'(interferer);
+          re.level_mod[k] = finest_of(cfg.cand[interferer]);
+        end else begin
+          re.level_mod[k] = (k < int'(nt)) ? cfg.mod[group.perm[k]] : MOD_QPSK;
+        end
       end
       re.rbar   = group.rbar;
       re.weight = group.weight;
@@ -211,6 +364,7 @@ module tb_rotate;
       meta.slot = SLOT_W'(slot);
       meta.last = last && (e == GROUP_RES - 1);
       meta.nt = nt;
+      meta.ns = re.ns;
       meta.perm = group.perm;
       meta.layer_mod = jp_cfg[slot].mod;
       expect_meta.push_back(meta);
@@ -228,6 +382,7 @@ module tb_rotate;
       group_fire = qr_rot_valid && rot_qr_ready;
       rx_fire = inbuf_rot_valid && rot_inbuf_ready;
       if (group_fire) begin
+        if (!jp_flush) reference_window(qr_rot_group);
         void'(group_queue.pop_front());
       end
       if (rx_fire) begin
@@ -300,8 +455,20 @@ module tb_rotate;
         end else begin
           expected = expect_re.pop_front();
           expected.tag = alloc_tags.pop_front();
+          if (expect_cls.size() == 0) begin
+            $error("tb_rotate: RE %0d left before its group was taken", disp_count);
+            errors++;
+          end else begin
+            cls_fields_t fields;
+            fields = expect_cls.pop_front();
+            expected.cls_group = fields.cls_group;
+            expected.cls_window = fields.cls_window;
+            expected.cls_open = fields.cls_open;
+            expected.cls_size = fields.cls_size;
+          end
           if (rot_disp_re !== expected) begin
-            $error("tb_rotate: RE %0d is %h, expected %h", disp_count, rot_disp_re, expected);
+            $error("tb_rotate: RE %0d differs in%s", disp_count, differences(rot_disp_re, expected
+                   ));
             errors++;
           end
         end
@@ -311,7 +478,7 @@ module tb_rotate;
     end
   end
 
-  task automatic set_config();
+  task automatic set_config(input int interference_percent = 0);
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       jp_cfg[slot] = '0;
       jp_cfg[slot].nt = 3'(1 + $urandom % MAX_LAYERS);
@@ -319,7 +486,52 @@ module tb_rotate;
         jp_cfg[slot].mod[l] = mod_e'($urandom % 4);
       end
       jp_cfg[slot].seq = SEQ_W'($urandom);
+      jp_cfg[slot].prb_count = PRB_W'(1 + $urandom % 24);
+      jp_cfg[slot].group_prbs = GROUP_PRBS_W'(1 + $urandom % 26);
+      jp_cfg[slot].vote_n = VOTE_N_W'(1 + $urandom % VOTE_N_MAX);
+      if ($urandom % 100 < interference_percent) begin
+        jp_cfg[slot].nt = 3'(2 + $urandom % (MAX_LAYERS - 1));
+        jp_cfg[slot].ni = 2'(1 + $urandom % ((jp_cfg[slot].nt > 2) ? NI_MAX : 1));
+        jp_cfg[slot].ns = jp_cfg[slot].nt - 3'(jp_cfg[slot].ni);
+        jp_cfg[slot].order_modified = 1'b1;
+        for (int i = 0; i < NI_MAX; i++) begin
+          do begin jp_cfg[slot].cand[i] = 4'($urandom);
+              end while ($countones(jp_cfg[slot].cand[i]) < 2);
+        end
+      end
     end
+  endtask
+
+  // One job of whole symbols in stream order
+  task automatic add_job(input int slot, input int symbols);
+    int prbs;
+    prbs = int'(jp_cfg[slot].prb_count);
+    for (int symbol = 0; symbol < symbols; symbol++) begin
+      for (int prb = 0; prb < prbs; prb++) begin
+        for (int sub = 0; sub < GROUPS_PER_PRB; sub++) begin
+          add_group(slot, symbol == symbols - 1 && prb == prbs - 1 && sub == GROUPS_PER_PRB - 1,
+                    symbol, prb, sub);
+        end
+      end
+    end
+  endtask
+
+  // Slot 0 runs the interference job under test, slot 1 a plain or
+  // interference job between its two runs
+  task automatic window_batch(input int group_prbs, input int prb_count, input int vote_n);
+    set_config(50);
+    jp_cfg[0].prb_count = PRB_W'(prb_count);
+    jp_cfg[0].group_prbs = GROUP_PRBS_W'(group_prbs);
+    jp_cfg[0].vote_n = VOTE_N_W'(vote_n);
+    jp_cfg[0].nt = 3'(2 + $urandom % (MAX_LAYERS - 1));
+    jp_cfg[0].ni = 2'(1 + $urandom % ((jp_cfg[0].nt > 2) ? NI_MAX : 1));
+    jp_cfg[0].ns = jp_cfg[0].nt - 3'(jp_cfg[0].ni);
+    jp_cfg[0].cand = {4'b1010, 4'b0111};
+    jp_cfg[1].prb_count = PRB_W'(1 + $urandom % 4);
+    add_job(0, 2);
+    add_job(1, 1);
+    add_job(0, 1);
+    wait_drained("window batch");
   endtask
 
   task automatic wait_drained(input string what);
@@ -332,9 +544,15 @@ module tb_rotate;
         $fatal(1, "tb_rotate: %s did not drain (%0d REs left)", what, expect_re.size());
       end
     end
+    if (expect_cls.size() != 0) begin
+      $error("tb_rotate: %s left %0d window records", what, expect_cls.size());
+      errors++;
+      expect_cls.delete();
+    end
   endtask
 
-  // Traffic of n groups over both slots, jobs of random length
+  // Traffic of n groups over both slots, jobs of random length, the last one
+  // cut short so that the next job starts after a job end
   task automatic add_traffic(input int groups);
     int slot;
     int left;
@@ -342,6 +560,7 @@ module tb_rotate;
     left = 1 + $urandom % 12;
     for (int g = 0; g < groups; g++) begin
       left--;
+      if (g == groups - 1) left = 0;
       add_group(slot, left == 0);
       if (left == 0) begin
         slot = 1 - slot;
@@ -362,6 +581,18 @@ module tb_rotate;
     disp_count = 0;
     saturated_count = 0;
     model_checks = 0;
+    ref_job_start = 1'b1;
+    ref_next_group = 0;
+    ref_group = 0;
+    ref_symbol = 0;
+    ref_block = 0;
+    ref_count = 0;
+    ref_size = 0;
+    opens_seen = 0;
+    window_res_seen = 0;
+    short_groups_seen = 0;
+    interference_res = 0;
+    cut_windows = 0;
     jp_flush = 1'b0;
     discard = 1'b0;
     long_alloc_stall = 1'b0;
@@ -401,12 +632,49 @@ module tb_rotate;
       wait_drained("random traffic");
     end
 
-    // Flush with REs in every stage
-    for (int round = 0; round < 3; round++) begin
+    // Window tracking over G, PRB_COUNT and N, with groups shorter than N,
+    // PRB counts that are not a multiple of G and symbol boundaries
+    valid_percent = 100;
+    alloc_percent = 100;
+    disp_percent  = 100;
+    for (int group_prbs = 1; group_prbs <= 8; group_prbs++) begin
+      for (int prb_count = 1; prb_count <= 7; prb_count++) begin
+        window_batch(group_prbs, prb_count, 1 + $urandom % VOTE_N_MAX);
+      end
+    end
+    for (int prb_count = 1; prb_count <= 7; prb_count++) begin
+      window_batch(MAX_PRBS, prb_count, VOTE_N_MAX);
+      window_batch(12, prb_count, 1 + $urandom % VOTE_N_MAX);
+    end
+    for (int vote_n = 1; vote_n <= VOTE_N_MAX; vote_n++) begin
+      window_batch(1 + $urandom % 8, 1 + $urandom % 8, vote_n);
+    end
+
+    // Interference and plain jobs under backpressure
+    for (int round = 0; round < 4; round++) begin
+      set_config(70);
+      valid_percent = 30 + $urandom % 71;
+      alloc_percent = 20 + $urandom % 81;
+      disp_percent  = 20 + $urandom % 81;
+      for (int job = 0; job < 6; job++) begin
+        add_job(job % 2, 1 + $urandom % 2);
+      end
+      wait_drained("interference traffic");
+    end
+
+    // Flush with REs in every stage, inside interference jobs' windows
+    for (int round = 0; round < 6; round++) begin
       valid_percent = 100;
       alloc_percent = 60;
       disp_percent  = 40;
-      add_traffic(40);
+      if (round < 3) begin
+        set_config();
+        add_traffic(40);
+      end else begin
+        set_config(100);
+        add_job(0, 2);
+        add_job(1, 2);
+      end
       repeat (20 + $urandom % 60) @(posedge clk);
       jp_flush <= 1'b1;
       discard  <= 1'b1;
@@ -415,16 +683,29 @@ module tb_rotate;
       expect_re.delete();
       expect_meta.delete();
       alloc_tags.delete();
+      expect_cls.delete();
+      ref_job_start = 1'b1;
       repeat (2 + $urandom % 10) @(posedge clk);
       while (!rot_idle) begin
         @(posedge clk);
       end
       jp_flush <= 1'b0;
       @(posedge clk);
-      add_traffic(30);
+      if (round < 3) begin
+        add_traffic(30);
+      end else begin
+        add_job(1, 1);
+        add_job(0, 1);
+      end
       wait_drained("traffic after flush");
     end
 
+    if (opens_seen < 500 || short_groups_seen == 0 || window_res_seen == 0 || cut_windows == 0 ||
+        window_res_seen == interference_res) begin
+      $error("tb_rotate: window cases not reached (%0d opens, %0d short groups)", opens_seen,
+             short_groups_seen);
+      errors++;
+    end
     if (saturated_count == 0) begin
       $error("tb_rotate: no saturated RE was generated");
       errors++;
@@ -432,6 +713,11 @@ module tb_rotate;
     if (errors == 0) begin
       $display("tb_rotate: %0d REs checked, %0d saturated, %0d agreed with the model", disp_count,
                saturated_count, model_checks);
+      $display(
+          "tb_rotate: %0d groups opened, %0d shorter than N, %0d after a flush inside a window",
+          opens_seen, short_groups_seen, cut_windows);
+      $display("tb_rotate: %0d of %0d interference REs in a window", window_res_seen,
+               interference_res);
       $display("TEST PASSED");
     end else begin
       $fatal(1, "tb_rotate: %0d errors", errors);

@@ -282,6 +282,31 @@ again, so the walker queues it against the decision already taken. Because
 the decision waits for every voter, this cannot happen under the window rule,
 and the classifier's checker asserts that it does not.
 
+Engine
+~~~~~~
+
+An engine runs each task as the detection chapter's budget table says, from
+the task's run, alphabets, S1 and u. A level with a single modulation on its
+own grid, which covers every level of a plain job, is entered as before and
+issues its nearest point in the next pass. A level whose alphabet holds only a
+lower-order modulation takes one pass more, which maps the shifted centre with
+μ and builds the enumerator. A level with several modulations takes one such
+pass per lower-order modulation, then a pass in which the last enumerator gets
+its head and one that takes the smallest head as the level's first child.
+These passes issue no visit. Each context keeps the lower-order enumerators in
+two banks of three, one per interferer, beside its own frontier.
+
+An extended run ends in the park register instead of the result register, and
+the record leaves on ``eng_cls_park_*`` under the usual handshake rules. A
+resume enters every level of the parked path and visits the parked point there,
+without a radius test, and then runs stage 2.
+
+The first stage holds one product per path. The saturated distance D is summed
+in the last stage, after the two squares, so the first stage forms D·w alone.
+The R·X products of a centre take their coordinates and their row of R from
+registers that the last stage fills, so no table sits in front of those
+multipliers either.
+
 Progress
 ~~~~~~~~
 

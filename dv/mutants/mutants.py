@@ -34,6 +34,7 @@ UNITS = {
     "dispatch": (["rtl/dsd_dispatch.sv"], "dispatch"),
     "llr": (["rtl/dsd_llr.sv"], "llr"),
     "health": (["rtl/dsd_health.sv"], "health"),
+    "classifier": (["rtl/dsd_classifier.sv", "rtl/dsd_classifier_walk.sv"], "classifier"),
 }
 
 # Fixed operator list: (name, pattern, replacement)

@@ -9,6 +9,7 @@ dv/sva/dsd_qr_checker.sv
 dv/sva/dsd_rotate_checker.sv
 dv/sva/dsd_dispatch_checker.sv
 dv/sva/dsd_engine_checker.sv
+dv/sva/dsd_classifier_checker.sv
 dv/sva/dsd_llr_checker.sv
 dv/sva/dsd_rob_checker.sv
 dv/sva/dsd_packer_checker.sv

@@ -28,7 +28,7 @@ SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DEFINES ?= DSD_ASAP7_MACROS
 SYNTH_PARAMS ?=
 SYNTH_UNITS ?= dsd_regs dsd_job_proc dsd_input_buf dsd_qr dsd_rotate dsd_dispatch \
-  dsd_engine dsd_llr dsd_rob dsd_packer dsd_health
+  dsd_engine dsd_llr dsd_classifier dsd_rob dsd_packer dsd_health
 
 # A unit takes syn/<unit>.sdc if there is one, else the shared unit budget
 unit_sdc = $(firstword $(wildcard syn/$(1).sdc) syn/dsd_unit.sdc)

@@ -2,7 +2,7 @@
 // Each context record circulates through the stages, so a context issues at most one
 // node visit every four cycles and the engine one per cycle. A task waits in the next-RE
 // slot until a context comes round free, and a finished context waits until the result
-// register takes its result.
+// register takes its result, or the park register its park record after an extended run.
 module dsd_engine
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
@@ -16,6 +16,9 @@ module dsd_engine
     output logic    eng_llr_valid,
     input  logic    llr_eng_ready,
     output result_t eng_llr_result,
+    output logic    eng_cls_park_valid,
+    input  logic    cls_eng_park_ready,
+    output park_t   eng_cls_park,
     output logic    eng_idle
 );
 
@@ -108,6 +111,59 @@ module dsd_engine
     end
   end
 
+  // Park register, for an extended run
+  logic park_valid_q;
+  park_t park_q;
+  logic park_free;
+  logic park_load;
+  park_t park_d;
+
+  assign park_free = !park_valid_q || cls_eng_park_ready;
+  assign eng_cls_park_valid = park_valid_q && !jp_flush;
+  assign eng_cls_park = park_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_q <= 1'b0;
+    end else if (jp_flush) begin
+      park_valid_q <= 1'b0;
+    end else if (park_load) begin
+      park_valid_q <= 1'b1;
+    end else if (cls_eng_park_ready) begin
+      park_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_load) begin
+      park_q <= park_d;
+    end
+  end
+
+  // Path as axis indices and one vote per interferer whose level is in the tree
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic park_t park_of(input ctx_t c);
+    // verilator lint_on UNUSEDSIGNAL
+    park_t p;
+    p = '0;
+    p.tag = c.re.tag;
+    p.slot = c.re.slot;
+    p.cls_group = c.re.cls_group;
+    p.visits = c.visits;
+    p.s1_cap_hit = c.s1_cap_hit;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      if ((3'(unsigned'(l)) < c.re.nt) && !c.re.drop[l]) begin
+        p.path[l].re = value_index(c.best[l].re, c.best[l].mod);
+        p.path[l].im = value_index(c.best[l].im, c.best[l].mod);
+        if (c.re.level_interferer[l]) begin
+          p.vote[c.re.level_index[l]].valid = 1'b1;
+          p.vote[c.re.level_index[l]].modulation = c.best[l].mod;
+        end
+      end
+    end
+    return p;
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
   function automatic result_t result_of(input ctx_t c);
     // verilator lint_on UNUSEDSIGNAL
@@ -121,10 +177,11 @@ module dsd_engine
     r.s2_cap_hit = c.s2_cap_hit;
     r.counter_beat_ml = c.counter_beat_ml;
     r.prunes = c.prunes;
+    r.ns = c.re.ns;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       logic [3:0] q_count;
       logic in_use;
-      in_use = 3'(unsigned'(l)) < c.re.nt;
+      in_use = 3'(unsigned'(l)) < c.re.ns;
       q_count = mod_bits(c.re.level_mod[l]);
       r.label[l] = in_use ? point_label(c.best[l], c.re.level_mod[l]) : '0;
       for (int q = 0; q < BITS_MAX; q++) begin
@@ -149,22 +206,32 @@ module dsd_engine
     ctx_t c;
     c = stage_ctx[0];
     out_load = 1'b0;
+    park_load = 1'b0;
     slot_take = 1'b0;
     out_result_d = result_of(c);
-    if (!jp_flush && (c.state == CTX_DONE) && out_free) begin
-      out_load = 1'b1;
-      c.state  = CTX_IDLE;
+    park_d = park_of(c);
+    if (!jp_flush && (c.state == CTX_DONE)) begin
+      if (c.re.run == RUN_EXTENDED) begin
+        park_load = park_free;
+      end else begin
+        out_load = out_free;
+      end
+      if (park_load || out_load) begin
+        c.state = CTX_IDLE;
+      end
     end
     if (!jp_flush && (c.state == CTX_IDLE) && slot_valid_q) begin
       slot_take = 1'b1;
       c.state = CTX_ENTRY;
       c.re = slot_task_q;
-      c.visits = '0;
+      c.visits = slot_task_q.visits_start;
       c.have_leaf = 1'b0;
-      c.s1_cap_hit = 1'b0;
+      c.s1_cap_hit = (slot_task_q.run == RUN_RESUME) && slot_task_q.resume_s1_cap_hit;
       c.s2_cap_hit = 1'b0;
       c.counter_beat_ml = 1'b0;
       c.prunes = '0;
+      c.prep_todo = '0;
+      c.prep_select = 1'b0;
       for (int l = 0; l < MAX_LAYERS; l++) begin
         for (int q = 0; q < BITS_MAX; q++) begin
           c.delta[l][q] = slot_task_q.lmax;
@@ -172,6 +239,41 @@ module dsd_engine
       end
     end
     issue_ctx = c;
+  end
+
+  // A preparation pass builds one lower-order enumerator of the level being prepared. The
+  // modulation's own centre c'_m = ((c' >> 4)·μ) >> 11 is a product of this stage, and the
+  // next stage takes the zigzag from it.
+  logic prep_build;
+  mod_e prep_mod;
+  mod_e prep_grid;
+  shift_t prep_shift;
+  logic [CAND_W-1:0] prep_left;
+  logic [1:0][MAP_W-1:0] map_product;
+
+  always_comb begin
+    prep_build = (stage_ctx[0].state == CTX_PREP) && (stage_ctx[0].prep_todo != '0);
+    prep_mod = MOD_256QAM;
+    for (int m = CAND_W - 1; m >= 0; m--) begin
+      if (stage_ctx[0].prep_todo[m]) begin
+        prep_mod = mod_e'(m);
+      end
+    end
+    prep_left = stage_ctx[0].prep_todo;
+    prep_left[prep_mod] = 1'b0;
+    prep_grid = stage_ctx[0].re.level_mod[stage_ctx[0].prep_level];
+    prep_shift = stage_ctx[0].shift[stage_ctx[0].prep_level];
+  end
+
+  always_comb begin
+    logic [MU_W-1:0] scale;
+    logic signed [MAP_W-1:0] coarse_re;
+    logic signed [MAP_W-1:0] coarse_im;
+    scale = map_scale(prep_grid, prep_mod);
+    coarse_re = MAP_W'(prep_shift.re >>> 4);
+    coarse_im = MAP_W'(prep_shift.im >>> 4);
+    map_product[0] = $unsigned(MAP_W'(coarse_re * $signed({1'b0, MAP_W'(scale)})));
+    map_product[1] = $unsigned(MAP_W'(coarse_im * $signed({1'b0, MAP_W'(scale)})));
   end
 
   // The arithmetic of this stage reads the record as it arrived, not the loaded one,
@@ -184,9 +286,10 @@ module dsd_engine
 
   assign issue_valid = (stage_ctx[0].state == CTX_SEARCH) || (stage_ctx[0].state == CTX_COUNTER);
   assign node_entry = issue_valid && (stage_ctx[0].next.level != '0);
-  assign node_entry_level = stage_ctx[0].next.level - 1'b1;
+  assign node_entry_level = stage_ctx[0].next_entry;
   assign issue_entry = issue_valid ? node_entry : (issue_ctx.state == CTX_ENTRY);
-  assign issue_entry_level = issue_valid ? node_entry_level : LEVEL_W'(issue_ctx.re.nt - 3'd1);
+  assign issue_entry_level = issue_valid ? node_entry_level
+                                         : level_top(tree_levels(issue_ctx.re.nt, issue_ctx.re.drop));
 
   always_comb begin
     issue_side = '0;
@@ -202,12 +305,29 @@ module dsd_engine
     issue_side.rank_order_err_hat = flip_order_err_hat;
     issue_side.rank.value = flip_value;
     issue_side.action = ACT_NONE;
+    if (prep_build) begin
+      issue_side.prep_build = 1'b1;
+      issue_side.map_product = map_product;
+      issue_side.action = ACT_ENTER;
+      issue_side.action_level = stage_ctx[0].prep_level;
+      issue_side.entry_level = stage_ctx[0].prep_level;
+      issue_side.entry_mod = prep_mod;
+      issue_side.entry_grid = prep_grid;
+      issue_side.entry_centre = stage_ctx[0].centre[stage_ctx[0].prep_level];
+      issue_side.entry_shift = prep_shift;
+    end
+    if ((stage_ctx[0].state == CTX_PREP) && (side_q[0].action == ACT_PREP)) begin
+      issue_side.update = 1'b1;
+      issue_side.update_level = side_q[0].action_level;
+      issue_side.update_mod = side_q[0].entry_mod;
+    end
   end
 
   // The level entered in the last pass gets its order terms here, before the first
   // stage of the next pass reads them
   logic [LEVEL_W-1:0] fill_level;
   logic [1:0][K_MAX-1:0][ORDER_W-1:0] order_fill;
+  frontier_t fill_front;
 
   assign fill_level = side_q[0].action_level;
 
@@ -216,9 +336,18 @@ module dsd_engine
     if (issue_valid) begin
       ring_d[1].visits = issue_ctx.visits + 1'b1;
     end
+    if (prep_build) begin
+      ring_d[1].prep_todo = prep_left;
+    end
     if (issue_valid && (side_q[0].action == ACT_ENTER)) begin
       ring_d[1].front[fill_level].order_re = order_fill[0];
       ring_d[1].front[fill_level].order_im = order_fill[1];
+    end
+    fill_front = enum_get(issue_ctx, fill_level, side_q[0].entry_mod);
+    fill_front.order_re = order_fill[0];
+    fill_front.order_im = order_fill[1];
+    if ((issue_ctx.state == CTX_PREP) && (side_q[0].action == ACT_PREP)) begin
+      ring_d[1] = enum_put(ring_d[1], fill_level, side_q[0].entry_mod, fill_front);
     end
     side_d[1] = issue_side;
   end
@@ -247,13 +376,38 @@ module dsd_engine
   logic [Q_MAX-1:0][ORDER_W-1:0] square_order_term;
   logic [1:0][ORDER_W-1:0] square_order_term_hat;
 
+  zigzag_t map_re;
+  zigzag_t map_im;
+
+  // Parked point of a resume at the level being entered, with the decided modulation
+  point_t resume_point;
+  mod_e resume_mod;
+  mod_e resume_grid;
+  axis_pair_t resume_index;
+
+  assign resume_mod = alphabet_top(stage_ctx[1].re.alphabet[side_q[1].entry_level]);
+  assign resume_grid = stage_ctx[1].re.level_mod[side_q[1].entry_level];
+  assign resume_index = stage_ctx[1].re.path[side_q[1].entry_level];
+  assign resume_point.mod = resume_mod;
+  assign resume_point.re = index_value(resume_index.re, resume_mod);
+  assign resume_point.im = index_value(resume_index.im, resume_mod);
+
   always_comb begin
     head_side_in = side_q[1];
-    head_side_in.entry_factor = stage_ctx[1].re.factor[side_q[1].entry_level];
-    head_side_in.entry_mod = stage_ctx[1].re.level_mod[side_q[1].entry_level];
     head_side_in.metric = sum_metric;
     head_side_in.pass = sum_pass;
-    head_side_in.entry_centre = sum_centre;
+    head_side_in.resume_point = resume_point;
+    head_side_in.resume_coord[0] = coord_of(resume_point.re, resume_mod, resume_grid);
+    head_side_in.resume_coord[1] = coord_of(resume_point.im, resume_mod, resume_grid);
+    if (side_q[1].prep_build) begin
+      head_side_in.zz_re = map_re;
+      head_side_in.zz_im = map_im;
+    end else begin
+      head_side_in.entry_factor = stage_ctx[1].re.factor[side_q[1].entry_level];
+      head_side_in.entry_mod = alphabet_top(stage_ctx[1].re.alphabet[side_q[1].entry_level]);
+      head_side_in.entry_grid = stage_ctx[1].re.level_mod[side_q[1].entry_level];
+      head_side_in.entry_centre = sum_centre;
+    end
     head_side_in.rank_term = square_term;
     head_side_in.rank_term_hat = square_term_hat;
     head_side_in.rank_order_term = square_order_term;
@@ -278,17 +432,13 @@ module dsd_engine
   assign side_d[2] = head_side;
 
   // Stage 2: shifted centre and zigzags of the entered level, decisions
-  shift_t zigzag_shift;
-  zigzag_t zigzag_re;
-  zigzag_t zigzag_im;
+  logic [1:0][SCALED_W-1:0] zigzag_scaled;
   ctx_t s2_decide_ctx;
   side_t s2_decide_side;
 
   always_comb begin
     decide_side_in = side_q[2];
-    decide_side_in.entry_shift = zigzag_shift;
-    decide_side_in.zz_re = zigzag_re;
-    decide_side_in.zz_im = zigzag_im;
+    decide_side_in.entry_scaled = zigzag_scaled;
     if (stage_ctx[2].state == CTX_ENTRY) begin
       decide_side_in.action = ACT_ENTER;
       decide_side_in.action_level = side_q[2].entry_level;
@@ -324,71 +474,173 @@ module dsd_engine
   // Stage 3: frontier of the entered level, next node
   frontier_t enter_front;
   point_t enter_nearest;
-  logic [1:0][DIST_W-1:0] next_term;
+  logic [DIST_W-1:0] next_dist;
+  logic entry_resume;
+  shift_t enter_shift;
+  logic [1:0][COORD_W-1:0] enter_coord;
+
+  assign entry_resume = (stage_ctx[3].re.run == RUN_RESUME) && (side_q[3].action == ACT_ENTER)
+      && ((stage_ctx[3].state == CTX_ENTRY) || (stage_ctx[3].state == CTX_SEARCH));
   logic [1:0][K_MAX-1:0][ORDER_ERR_W-1:0] order_error;
 
   dsd_node_entry u_entry (
       .zigzag_centre_p2  (side_q[2].entry_centre),
       .zigzag_factor_p2  (side_q[2].entry_factor),
-      .zigzag_mod_p2     (side_q[2].entry_mod),
-      .zigzag_shift_p2   (zigzag_shift),
-      .zigzag_re_p2      (zigzag_re),
-      .zigzag_im_p2      (zigzag_im),
+      .zigzag_scaled_p2  (zigzag_scaled),
+      .map_product_p1    (side_q[1].map_product),
+      .map_shift_p1      (side_q[1].entry_shift),
+      .map_mod_p1        (side_q[1].entry_mod),
+      .map_grid_p1       (side_q[1].entry_grid),
+      .map_re_p1         (map_re),
+      .map_im_p1         (map_im),
       .term_centre_p3    (side_q[3].entry_centre),
-      .term_shift_p3     (side_q[3].entry_shift),
-      .term_re_p3        (side_q[3].zz_re),
-      .term_im_p3        (side_q[3].zz_im),
+      .term_scaled_p3    (side_q[3].entry_scaled),
+      .term_prepared_p3  (side_q[3].prep_build),
+      .term_prepared_shift_p3(side_q[3].entry_shift),
+      .term_prepared_re_p3(side_q[3].zz_re),
+      .term_prepared_im_p3(side_q[3].zz_im),
+      .term_shift_p3     (enter_shift),
       .term_mod_p3       (side_q[3].entry_mod),
+      .term_grid_p3      (side_q[3].entry_grid),
+      .term_resume_p3    (entry_resume),
+      .term_resume_coord_p3(side_q[3].resume_coord),
       .term_head_p3      (side_q[3].action == ACT_HEAD),
       .term_head_error_p3(side_q[3].error),
       .front_p3          (enter_front),
       .nearest_p3        (enter_nearest),
-      .next_term_p3      (next_term),
+      .nearest_coord_p3  (enter_coord),
+      .next_dist_p3      (next_dist),
       .order_error_p3    (order_error),
       .order_error_p0    (side_q[0].order_error),
       .order_term_p0     (order_fill)
   );
 
+  // Entry of a level. A level with more than one modulation in its alphabet, or whose
+  // modulation is not its grid's, is prepared over the next passes before its first child.
+  // A resume only visits its parked points and needs no preparation.
+  logic [1:0] side_fill;
+
   always_comb begin
     ctx_t c;
     logic [LEVEL_W-1:0] level;
+    logic [CAND_W-1:0] alphabet;
+    mod_e top;
+    logic resume;
+    logic multi;
+    logic mapped;
+    frontier_t front;
     c = stage_ctx[3];
     level = side_q[3].action_level;
-    if (((c.state == CTX_ENTRY) || (c.state == CTX_SEARCH) || (c.state == CTX_COUNTER))
-        && (side_q[3].action == ACT_ENTER)) begin
-      c.front[level] = enter_front;
-      c.centre[level] = side_q[3].entry_centre;
-      c.shift[level] = side_q[3].entry_shift;
-      c.next.level = level;
-      c.next.x = enter_nearest;
-      c.next.from_head = 1'b1;
-      if (c.state == CTX_ENTRY) begin
-        c.state = CTX_SEARCH;
-        c.next.parent = '0;
-        c.next.diff = '0;
-        c.next.test = 1'b0;
-      end else begin
-        c.next.parent = side_q[3].metric;
-        c.next.diff   = c.diff[level];
-        c.next.test   = (c.state == CTX_COUNTER) || c.have_leaf;
+    alphabet = c.re.alphabet[level];
+    top = alphabet_top(alphabet);
+    resume = c.re.run == RUN_RESUME;
+    multi = alphabet_multi(alphabet) && !resume;
+    mapped = (top != c.re.level_mod[level]) && !resume;
+    side_fill = 2'd0;
+    front = enter_front;
+    if (side_q[3].update) begin
+      c.lead[side_q[3].update_level] = lead_of(stage_ctx[3], side_q[3].update_level);
+    end
+    if (((c.state == CTX_ENTRY) || (c.state == CTX_SEARCH) || (c.state == CTX_COUNTER)
+        || (c.state == CTX_PREP)) && (side_q[3].action == ACT_ENTER)) begin
+      if (!side_q[3].prep_build) begin
+        c.centre[level] = side_q[3].entry_centre;
+        c.shift[level] = enter_shift;
+        if (c.state == CTX_ENTRY) begin
+          c.next.parent = '0;
+          c.next.diff = '0;
+          c.next.test = 1'b0;
+        end else begin
+          c.next.parent = side_q[3].metric;
+          c.next.diff   = c.diff[level];
+          c.next.test   = (c.state == CTX_COUNTER) || c.have_leaf;
+        end
       end
+      if (!side_q[3].prep_build && (multi || mapped)) begin
+        c.state = CTX_PREP;
+        c.prep_level = level;
+        c.prep_select = 1'b0;
+        c.lead[level].valid = 1'b0;
+        for (int m = 0; m < LOW_SLOTS; m++) begin
+          c.bank[c.re.level_index[level]][m].head_valid = 1'b0;
+        end
+        if (multi) begin
+          front.head_valid = 1'b0;
+          c.front[level] = front;
+          c.prep_todo = alphabet;
+          c.prep_todo[top] = 1'b0;
+          side_fill = 2'd1;
+        end else begin
+          c.prep_todo = alphabet;
+          side_fill = 2'd2;
+        end
+      end else if (side_q[3].prep_build && multi) begin
+        front.head_valid = 1'b0;
+        c = enum_put(c, level, side_q[3].entry_mod, front);
+        side_fill = 2'd1;
+      end else begin
+        c.front[level] = front;
+        c.lead[level].valid = 1'b1;
+        c.lead[level].mod = front.mod;
+        c.next.level = level;
+        c.next.x = entry_resume ? side_q[3].resume_point : enter_nearest;
+        c.next_coord = entry_resume ? side_q[3].resume_coord : enter_coord;
+        c.next.from_head = 1'b1;
+        if ((c.state == CTX_ENTRY) || (c.state == CTX_PREP)) begin
+          c.state = CTX_SEARCH;
+        end
+      end
+    end
+
+    // The last enumerator has its head: the next pass takes the level's first child
+    if ((c.state == CTX_PREP) && !side_q[3].prep_build && (c.prep_todo == '0)
+        && side_q[3].update) begin
+      c.prep_select = 1'b1;
     end
     enter_ctx = c;
   end
 
   // The terms of an entered or climbed-to node join last, after the squares. Every new
   // node takes its level's weight here, off the multiplier's input path.
+  // Coordinates of every level's point and the row of R for the products of the first
+  // stage, so that no table sits in front of its multipliers. Each comes from registers of
+  // this stage: the next node's level is the action's, and a context that issues in stage
+  // 2 is in stage 2 here already or is picking its first counter path.
+  logic [MAX_LAYERS-1:0] lane_live;
+  logic lane_best;
+
+  assign lane_live = tree_levels(stage_ctx[3].re.nt, stage_ctx[3].re.drop);
+  assign lane_best = (stage_ctx[3].state == CTX_COUNTER) || (stage_ctx[3].state == CTX_RANK);
+
   always_comb begin
     ring_d[0] = s2_pick_ctx;
     ring_d[0].next.weight = stage_ctx[3].re.weight[side_q[3].action_level];
+    ring_d[0].next_entry = level_below(side_q[3].action_level, lane_live);
+    for (int j = 0; j < MAX_LAYERS; j++) begin
+      point_t x;
+      if (lane_best && (LEVEL_W'(unsigned'(j)) > stage_ctx[3].s2_level)) begin
+        x = stage_ctx[3].best[j];
+      end else begin
+        x = stage_ctx[3].path[j];
+      end
+      ring_d[0].lane[j][0] = coord_of(x.re, x.mod, stage_ctx[3].re.level_mod[j]);
+      ring_d[0].lane[j][1] = coord_of(x.im, x.mod, stage_ctx[3].re.level_mod[j]);
+      ring_d[0].lane_rbar[j] = (j == 0) ? '0
+          : stage_ctx[3].re.rbar[rbar_index(ring_d[0].next_entry, LEVEL_W'(unsigned'(j)))];
+    end
     if ((side_q[3].action == ACT_ENTER) || (side_q[3].action == ACT_HEAD)) begin
-      ring_d[0].next.term = next_term;
+      ring_d[0].next.distance = next_dist;
     end
   end
 
   always_comb begin
     side_d[0] = side_q[3];
     side_d[0].order_error = order_error;
+    if (side_fill == 2'd1) begin
+      side_d[0].action = ACT_PREP;
+    end else if (side_fill == 2'd2) begin
+      side_d[0].action = ACT_NONE;
+    end
   end
 
   // Ring registers
@@ -413,7 +665,7 @@ module dsd_engine
     end
   end
 
-  assign eng_idle = !slot_valid_q && !out_valid_q && (state_q[0] == CTX_IDLE)
+  assign eng_idle = !slot_valid_q && !out_valid_q && !park_valid_q && (state_q[0] == CTX_IDLE)
       && (state_q[1] == CTX_IDLE) && (state_q[2] == CTX_IDLE) && (state_q[3] == CTX_IDLE);
 
 endmodule

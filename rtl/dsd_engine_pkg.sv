@@ -10,6 +10,7 @@ package dsd_engine_pkg;
   localparam int CENTRE_W = 16;
   localparam int ERR_W = 17;
   localparam int SHIFT_W = 20;
+  localparam int SCALED_W = 22;
   localparam int ORDER_ERR_W = 21;
   localparam int ORDER_W = 22;
   localparam int ORDER_DIST_W = 23;
@@ -19,12 +20,16 @@ package dsd_engine_pkg;
   localparam int CENTRE_MARGIN = 8;
   localparam int INC_W = 25;
   localparam int ACC_W = 24;
-  localparam int PROD_W = 21;
+  localparam int PROD_W = 32;
+  localparam int SUM_W = 34;
   localparam int PTR_W = 3;
-  localparam int CAND_W = 2;
+  localparam int ROW_W = 2;
   localparam int QIDX_W = 3;
   localparam int COUNT_W = 4;
   localparam int K_MAX = AXIS_CAND_MAX;
+  localparam int LOW_SLOTS = 3;
+  localparam int MU_W = 15;
+  localparam int MAP_W = 31;
   localparam int Q_MAX = BITS_MAX;
   localparam int AXIS_BITS_MAX = BITS_MAX / 2;
   localparam logic [DIST_W-1:0] DIST_MAX = '1;
@@ -36,22 +41,26 @@ package dsd_engine_pkg;
     CTX_SEARCH  = 3'd2,
     CTX_RANK    = 3'd3,
     CTX_COUNTER = 3'd4,
-    CTX_DONE    = 3'd5
+    CTX_DONE    = 3'd5,
+    CTX_PREP    = 3'd6
   } ctx_state_e;
 
   // What the third stage issues next
-  typedef enum logic [2:0] {
-    ACT_NONE   = 3'd0,
-    ACT_ENTER  = 3'd1,
-    ACT_HEAD   = 3'd2,
-    ACT_PICK   = 3'd3,
-    ACT_FRESH  = 3'd4,
-    ACT_RANK   = 3'd5,
-    ACT_S1_END = 3'd6,
-    ACT_DONE   = 3'd7
+  typedef enum logic [3:0] {
+    ACT_NONE   = 4'd0,
+    ACT_ENTER  = 4'd1,
+    ACT_HEAD   = 4'd2,
+    ACT_PICK   = 4'd3,
+    ACT_FRESH  = 4'd4,
+    ACT_RANK   = 4'd5,
+    ACT_S1_END = 4'd6,
+    ACT_DONE   = 4'd7,
+    ACT_PREP   = 4'd8
   } action_e;
 
+  // Axis values on the grid of the point's own modulation
   typedef struct packed {
+    mod_e                      mod;
     logic signed [VALUE_W-1:0] im;
     logic signed [VALUE_W-1:0] re;
   } point_t;
@@ -80,16 +89,24 @@ package dsd_engine_pkg;
     logic [K_MAX-1:0][ORDER_W-1:0] order_re;
     logic [K_MAX-1:0][ORDER_W-1:0] order_im;
     logic [K_MAX-1:0][PTR_W-1:0]   ptr;
+    mod_e                          mod;
     logic                          head_valid;
-    logic [CAND_W-1:0]             head_row;
-    logic [CAND_W-1:0]             head_col;
+    logic [ROW_W-1:0]             head_row;
+    logic [ROW_W-1:0]             head_col;
+    logic [ORDER_DIST_W-1:0]       head_dist;
   } frontier_t;
+
+  // Enumerator that holds a level's next child
+  typedef struct packed {
+    logic valid;
+    mod_e mod;
+  } lead_t;
 
   typedef struct packed {
     logic [LEVEL_W-1:0]     level;
     point_t                 x;
     logic [WEIGHT_W-1:0]    weight;
-    logic [1:0][DIST_W-1:0] term;
+    logic [DIST_W-1:0]      distance;
     logic [METRIC_W-1:0]    parent;
     logic [METRIC_W-1:0]    diff;
     logic                   test;
@@ -104,7 +121,16 @@ package dsd_engine_pkg;
     logic [CAP_W-1:0]                                 visits;
     node_t                                            next;
     frontier_t [MAX_LAYERS-1:0]                       front;
+    frontier_t [NI_MAX-1:0][LOW_SLOTS-1:0]            bank;
+    lead_t [MAX_LAYERS-1:0]                           lead;
+    logic [LEVEL_W-1:0]                               prep_level;
+    logic [CAND_W-1:0]                                prep_todo;
+    logic                                             prep_select;
     point_t [MAX_LAYERS-1:0]                          path;
+    logic [MAX_LAYERS-1:0][1:0][COORD_W-1:0]          lane;
+    logic [1:0][COORD_W-1:0]                          next_coord;
+    logic [LEVEL_W-1:0]                               next_entry;
+    cplx16_t [MAX_LAYERS-1:0]                         lane_rbar;
     centre_t [MAX_LAYERS-1:0]                         centre;
     shift_t [MAX_LAYERS-1:0]                          shift;
     logic [MAX_LAYERS-1:0][METRIC_W-1:0]              pm;
@@ -145,6 +171,11 @@ package dsd_engine_pkg;
   // Side record that travels with a context through one pass
   typedef struct packed {
     logic                                   issue;
+    logic                                   update;
+    logic [LEVEL_W-1:0]                     update_level;
+    mod_e                                   update_mod;
+    logic                                   prep_build;
+    logic [1:0][MAP_W-1:0]                  map_product;
     logic                                   entry;
     logic [LEVEL_W-1:0]                     entry_level;
     node_t                                  node;
@@ -154,8 +185,12 @@ package dsd_engine_pkg;
     logic [MAX_LAYERS-2:0][3:0][PROD_W-1:0] prod;
     logic [FACTOR_W-1:0]                    entry_factor;
     mod_e                                   entry_mod;
+    mod_e                                   entry_grid;
     centre_t                                entry_centre;
     shift_t                                 entry_shift;
+    logic [1:0][SCALED_W-1:0]               entry_scaled;
+    point_t                                 resume_point;
+    logic [1:0][COORD_W-1:0]                resume_coord;
     zigzag_t                                zz_re;
     zigzag_t                                zz_im;
     error_t                                 error;
@@ -195,42 +230,137 @@ package dsd_engine_pkg;
     return CENTRE_W'((axis_side(mod) + CENTRE_MARGIN) << COORD_FRAC);
   endfunction
 
-  // Energy term of one axis, round(2^6·α²·((L-1)² - v²))
-  function automatic logic [ENERGY_W-1:0] axis_energy(input logic signed [VALUE_W-1:0] value,
-                                                      input mod_e mod);
-    logic [ VALUE_W-1:0] mag;
-    logic [ENERGY_W-1:0] energy;
-    mag = $unsigned(value[VALUE_W-1] ? -value : value);
-    energy = '0;
-    case (mod)
-      MOD_16QAM: energy = (mag == 5'd1) ? 7'd51 : 7'd0;
-      MOD_64QAM: begin
-        case (mag)
-          5'd1: energy = 7'd73;
-          5'd3: energy = 7'd61;
-          5'd5: energy = 7'd37;
-          default: energy = 7'd0;
-        endcase
-      end
-      MOD_256QAM: begin
-        case (mag)
-          5'd1: energy = 7'd84;
-          5'd3: energy = 7'd81;
-          5'd5: energy = 7'd75;
-          5'd7: energy = 7'd66;
-          5'd9: energy = 7'd54;
-          5'd11: energy = 7'd39;
-          5'd13: energy = 7'd21;
-          default: energy = 7'd0;
-        endcase
-      end
-      default:   energy = '0;
+  // Centre scale μ = round(2^15·α_M/α_m) from the grid M to a lower-order modulation m
+  function automatic logic [MU_W-1:0] map_scale(input mod_e grid, input mod_e mod);
+    case ({grid, mod})
+      {MOD_16QAM, MOD_QPSK}: return 15'd14654;
+      {MOD_64QAM, MOD_QPSK}: return 15'd7151;
+      {MOD_64QAM, MOD_16QAM}: return 15'd15989;
+      {MOD_256QAM, MOD_QPSK}: return 15'd3554;
+      {MOD_256QAM, MOD_16QAM}: return 15'd7947;
+      {MOD_256QAM, MOD_64QAM}: return 15'd16287;
+      default: return '0;
     endcase
+  endfunction
+
+  // Bank slot of a lower-order enumerator
+  function automatic logic [1:0] low_slot(input mod_e mod);
+    return (mod == MOD_256QAM) ? 2'd2 : 2'(mod);
+  endfunction
+
+  // More than one modulation in an alphabet
+  function automatic logic alphabet_multi(input logic [CAND_W-1:0] alphabet);
+    return (alphabet & (alphabet - 1'b1)) != '0;
+  endfunction
+
+  // Highest-order modulation of an alphabet, bit m for modulation m
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic mod_e alphabet_top(input logic [CAND_W-1:0] alphabet);
+    // verilator lint_on UNUSEDSIGNAL
+    if (alphabet[3]) begin
+      return MOD_256QAM;
+    end
+    if (alphabet[2]) begin
+      return MOD_64QAM;
+    end
+    if (alphabet[1]) begin
+      return MOD_16QAM;
+    end
+    return MOD_QPSK;
+  endfunction
+
+  // Index s of an odd axis value v = ±(2s + 1), without a negation
+  function automatic logic [2:0] value_step(input logic signed [VALUE_W-1:0] value);
+    return value[3:1] ^ {3{value[VALUE_W-1]}};
+  endfunction
+
+  // Energy term of one axis of a point of modulation mod, measured against the largest
+  // energy of the top modulation of its level's alphabet, in 2^-6
+  function automatic logic [ENERGY_W-1:0] axis_energy(input logic signed [VALUE_W-1:0] value,
+                                                      input mod_e mod, input mod_e top);
+    logic [2:0] step;
+    logic [ENERGY_W-1:0] energy;
+    step = value_step(value);
+    energy = '0;
+    if (mod == top) begin
+      case (mod)
+        MOD_16QAM: energy = (step == 3'd0) ? 7'd51 : 7'd0;
+        MOD_64QAM: begin
+          case (step)
+            3'd0: energy = 7'd73;
+            3'd1: energy = 7'd61;
+            3'd2: energy = 7'd37;
+            default: energy = 7'd0;
+          endcase
+        end
+        MOD_256QAM: begin
+          case (step)
+            3'd0: energy = 7'd84;
+            3'd1: energy = 7'd81;
+            3'd2: energy = 7'd75;
+            3'd3: energy = 7'd66;
+            3'd4: energy = 7'd54;
+            3'd5: energy = 7'd39;
+            3'd6: energy = 7'd21;
+            default: energy = 7'd0;
+          endcase
+        end
+        default: energy = '0;
+      endcase
+    end else begin
+      case ({top, mod})
+        {MOD_16QAM, MOD_QPSK}: energy = 7'd26;
+        {MOD_64QAM, MOD_QPSK}: energy = 7'd43;
+        {MOD_64QAM, MOD_16QAM}: energy = (step == 3'd0) ? 7'd68 : 7'd17;
+        {MOD_256QAM, MOD_QPSK}: energy = 7'd53;
+        {MOD_256QAM, MOD_16QAM}: energy = (step == 3'd0) ? 7'd78 : 7'd27;
+        {MOD_256QAM, MOD_64QAM}: begin
+          case (step)
+            3'd0: energy = 7'd83;
+            3'd1: energy = 7'd71;
+            3'd2: energy = 7'd47;
+            default: energy = 7'd10;
+          endcase
+        end
+        default: energy = '0;
+      endcase
+    end
     return energy;
   endfunction
 
-  function automatic logic [ENERGY_SUM_W-1:0] point_energy(input point_t x, input mod_e mod);
-    return ENERGY_SUM_W'(axis_energy(x.re, mod)) + ENERGY_SUM_W'(axis_energy(x.im, mod));
+  function automatic logic [ENERGY_SUM_W-1:0] point_energy(input point_t x, input mod_e top);
+    return ENERGY_SUM_W'(axis_energy(x.re, x.mod, top))
+        + ENERGY_SUM_W'(axis_energy(x.im, x.mod, top));
+  endfunction
+
+  // Coordinate X of an axis value in the units of the level's grid (Q5.10). A point of
+  // a lower-order modulation takes round(|v|·α_m/α_M·2^10) with the sign of v.
+  function automatic logic signed [COORD_W-1:0] coord_of(input logic signed [VALUE_W-1:0] value,
+                                                         input mod_e mod, input mod_e grid);
+    logic [2:0] step;
+    logic [COORD_W-2:0] size;
+    step = value_step(value);
+    size = '0;
+    case ({grid, mod})
+      {MOD_16QAM, MOD_QPSK}: size = 15'd2290;
+      {MOD_64QAM, MOD_QPSK}: size = 15'd4693;
+      {MOD_64QAM, MOD_16QAM}: size = (step == 3'd0) ? 15'd2099 : 15'd6296;
+      {MOD_256QAM, MOD_QPSK}: size = 15'd9441;
+      {MOD_256QAM, MOD_16QAM}: size = (step == 3'd0) ? 15'd4222 : 15'd12666;
+      {MOD_256QAM, MOD_64QAM}: begin
+        case (step)
+          3'd0: size = 15'd2060;
+          3'd1: size = 15'd6180;
+          3'd2: size = 15'd10301;
+          default: size = 15'd14421;
+        endcase
+      end
+      default: size = '0;
+    endcase
+    if (mod == grid) begin
+      return COORD_W'(value) <<< COORD_FRAC;
+    end
+    return value[VALUE_W-1] ? -$signed({1'b0, size}) : $signed({1'b0, size});
   endfunction
 
   // Axis term of the metric, min(floor(e²/2^14), 2^16-1). The square is taken of the
@@ -274,15 +404,68 @@ package dsd_engine_pkg;
     return {1'b0, a} + {1'b0, b};
   endfunction
 
-  // Offsets of the grid value v from a centre, c - v·2^10
+  // Offsets of a coordinate X from a centre, c - X and c' - X
   function automatic logic signed [ERR_W-1:0] centre_error(input logic signed [CENTRE_W-1:0] centre,
-                                                           input logic signed [VALUE_W-1:0] value);
-    return ERR_W'(centre) - (ERR_W'(value) <<< COORD_FRAC);
+                                                           input logic signed [COORD_W-1:0] coord);
+    return ERR_W'(centre) - ERR_W'(coord);
   endfunction
 
   function automatic logic signed [ORDER_ERR_W-1:0] shift_error(
-      input logic signed [SHIFT_W-1:0] shift, input logic signed [VALUE_W-1:0] value);
-    return ORDER_ERR_W'(shift) - (ORDER_ERR_W'(value) <<< COORD_FRAC);
+      input logic signed [SHIFT_W-1:0] shift, input logic signed [COORD_W-1:0] coord);
+    return ORDER_ERR_W'(shift) - ORDER_ERR_W'(coord);
+  endfunction
+
+  // Offsets of a point from a centre and from a shifted centre. On the level's own grid
+  // the coordinate is v·2^10, so the low bits pass through and only the upper bits are
+  // subtracted.
+  function automatic logic signed [ERR_W-1:0] point_error(input logic signed [CENTRE_W-1:0] centre,
+                                                          input logic signed [VALUE_W-1:0] value,
+                                                          input mod_e mod, input mod_e grid);
+    logic signed [ERR_W-COORD_FRAC-1:0] high;
+    high = (ERR_W - COORD_FRAC)'($signed(centre[CENTRE_W-1:COORD_FRAC])) - (ERR_W - COORD_FRAC)'(value);
+    if (mod == grid) begin
+      return {high, centre[COORD_FRAC-1:0]};
+    end
+    return centre_error(centre, coord_of(value, mod, grid));
+  endfunction
+
+  function automatic logic signed [ORDER_ERR_W-1:0] point_shift_error(
+      input logic signed [SHIFT_W-1:0] shift, input logic signed [VALUE_W-1:0] value,
+      input mod_e mod, input mod_e grid);
+    logic signed [ORDER_ERR_W-COORD_FRAC-1:0] high;
+    high = (ORDER_ERR_W - COORD_FRAC)'($signed(shift[SHIFT_W-1:COORD_FRAC]))
+        - (ORDER_ERR_W - COORD_FRAC)'(value);
+    if (mod == grid) begin
+      return {high, shift[COORD_FRAC-1:0]};
+    end
+    return shift_error(shift, coord_of(value, mod, grid));
+  endfunction
+
+  // Coordinate of a value on the level's own grid, v·2^10
+  function automatic logic signed [COORD_W-1:0] grid_coord(input logic signed [VALUE_W-1:0] value);
+    return COORD_W'(value) <<< COORD_FRAC;
+  endfunction
+
+  // Value 2a - L + 1 of axis index a on the grid of mod
+  function automatic logic signed [VALUE_W-1:0] index_value(input logic [3:0] index,
+                                                            input mod_e mod);
+    case (mod)
+      MOD_QPSK:  return {{4{~index[0]}}, 1'b1};
+      MOD_16QAM: return {{3{~index[1]}}, index[0], 1'b1};
+      MOD_64QAM: return {{2{~index[2]}}, index[1:0], 1'b1};
+      default:   return {~index[3], index[2:0], 1'b1};
+    endcase
+  endfunction
+
+  // Axis index a of a value, the inverse of index_value
+  function automatic logic [AXIS_INDEX_W-1:0] value_index(input logic signed [VALUE_W-1:0] value,
+                                                          input mod_e mod);
+    case (mod)
+      MOD_QPSK:  return {3'b000, ~value[VALUE_W-1]};
+      MOD_16QAM: return {2'b00, ~value[VALUE_W-1], value[1]};
+      MOD_64QAM: return {1'b0, ~value[VALUE_W-1], value[2:1]};
+      default:   return {~value[VALUE_W-1], value[3:1]};
+    endcase
   endfunction
 
   // TS 38.211 axis value from its bits, g0 (sign) at bit 0
@@ -356,7 +539,9 @@ package dsd_engine_pkg;
   endfunction
 
   // Symbol label, I bits at even and Q bits at odd positions
+  // verilator lint_off UNUSEDSIGNAL
   function automatic logic [BITS_MAX-1:0] point_label(input point_t x, input mod_e mod);
+    // verilator lint_on UNUSEDSIGNAL
     logic [AXIS_BITS_MAX-1:0] g_re;
     logic [AXIS_BITS_MAX-1:0] g_im;
     logic [BITS_MAX-1:0] label;
@@ -383,13 +568,116 @@ package dsd_engine_pkg;
     return sum[DIST_W] ? DIST_MAX : sum[DIST_W-1:0];
   endfunction
 
-  // Parent metric of a node at a level, zero at the root
+  // Levels of the tree: below NT and not dropped
+  function automatic logic [MAX_LAYERS-1:0] tree_levels(input logic [2:0] nt,
+                                                        input logic [MAX_LAYERS-1:0] drop);
+    logic [MAX_LAYERS-1:0] live;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      live[l] = (3'(unsigned'(l)) < nt) && !drop[l];
+    end
+    return live;
+  endfunction
+
+  // Parent metric of a node at a level: the metric of the nearest tree level above, zero
+  // at the root
   function automatic logic [METRIC_W-1:0] parent_of(input logic [MAX_LAYERS-1:0][METRIC_W-1:0] pm,
                                                     input logic [LEVEL_W-1:0] level,
-                                                    input logic [2:0] nt);
-    logic [LEVEL_W:0] up;
-    up = {1'b0, level} + 1'b1;
-    return ({1'b0, up} >= {1'b0, nt}) ? '0 : pm[up[LEVEL_W-1:0]];
+                                                    input logic [MAX_LAYERS-1:0] live);
+    logic [METRIC_W-1:0] parent;
+    parent = '0;
+    for (int l = MAX_LAYERS - 1; l >= 1; l--) begin
+      if (live[l] && (LEVEL_W'(unsigned'(l)) > level)) begin
+        parent = pm[l];
+      end
+    end
+    return parent;
+  endfunction
+
+  // Nearest tree level below a level; level 0 is never dropped
+  function automatic logic [LEVEL_W-1:0] level_below(input logic [LEVEL_W-1:0] level,
+                                                     input logic [MAX_LAYERS-1:0] live);
+    logic [LEVEL_W-1:0] below;
+    below = '0;
+    for (int l = 1; l < MAX_LAYERS - 1; l++) begin
+      if (live[l] && (LEVEL_W'(unsigned'(l)) < level)) begin
+        below = LEVEL_W'(unsigned'(l));
+      end
+    end
+    return below;
+  endfunction
+
+  // Highest tree level, where stage 1 starts
+  function automatic logic [LEVEL_W-1:0] level_top(input logic [MAX_LAYERS-1:0] live);
+    logic [LEVEL_W-1:0] top;
+    top = '0;
+    for (int l = 1; l < MAX_LAYERS; l++) begin
+      if (live[l]) begin
+        top = LEVEL_W'(unsigned'(l));
+      end
+    end
+    return top;
+  endfunction
+
+  // Enumerator of a level for a modulation: the level's own, or a bank slot of the level's
+  // interferer for a lower-order candidate of an extended level
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic frontier_t enum_get(input ctx_t c, input logic [LEVEL_W-1:0] level,
+                                         input mod_e mod);
+    // verilator lint_on UNUSEDSIGNAL
+    if (mod == c.front[level].mod) begin
+      return c.front[level];
+    end
+    return c.bank[c.re.level_index[level]][low_slot(mod)];
+  endfunction
+
+  function automatic ctx_t enum_put(input ctx_t c, input logic [LEVEL_W-1:0] level, input mod_e mod,
+                                    input frontier_t front);
+    ctx_t d;
+    d = c;
+    if (mod == c.front[level].mod) begin
+      d.front[level] = front;
+    end else begin
+      d.bank[c.re.level_index[level]][low_slot(mod)] = front;
+    end
+    return d;
+  endfunction
+
+  // Enumerator with the smallest head D' of a level, the lower-order modulation on a tie.
+  // The level's own enumerator has the highest order of its alphabet.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic lead_t lead_of(input ctx_t c, input logic [LEVEL_W-1:0] level);
+    frontier_t own;
+    // verilator lint_on UNUSEDSIGNAL
+    frontier_t [LOW_SLOTS-1:0] low;
+    logic [3:0] valid;
+    logic [3:0][ORDER_DIST_W-1:0] order;
+    logic [1:0] pair_low;
+    logic [1:0] pair_high;
+    logic [CAND_W-1:0] alphabet;
+    lead_t lead;
+    own = c.front[level];
+    low = c.bank[c.re.level_index[level]];
+    alphabet = c.re.alphabet[level];
+    for (int m = 0; m < LOW_SLOTS; m++) begin
+      valid[m] = alphabet[m] && (mod_e'(m) != own.mod) && low[m].head_valid;
+      order[m] = low[m].head_dist;
+    end
+    valid[3] = own.head_valid;
+    order[3] = own.head_dist;
+    if (!alphabet_multi(alphabet) || (c.re.run == RUN_RESUME)) begin
+      lead.valid = own.head_valid;
+      lead.mod = own.mod;
+      return lead;
+    end
+    pair_low = (valid[0] && (!valid[1] || (order[0] <= order[1]))) ? 2'd0 : 2'd1;
+    pair_high = (valid[2] && (!valid[3] || (order[2] <= order[3]))) ? 2'd2 : 2'd3;
+    lead.valid = |valid;
+    if ((valid[0] || valid[1]) && (!(valid[2] || valid[3]) || (order[pair_low] <= order[pair_high]))) begin
+      lead.mod = mod_e'(pair_low);
+    end else begin
+      lead.mod = (pair_high == 2'd3) ? own.mod : mod_e'(pair_high);
+    end
+    return lead;
   endfunction
 
 endpackage

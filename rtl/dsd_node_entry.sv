@@ -11,21 +11,32 @@ module dsd_node_entry
 (
     input  centre_t                zigzag_centre_p2,
     input  logic    [FACTOR_W-1:0] zigzag_factor_p2,
-    input  mod_e                   zigzag_mod_p2,
-    output shift_t                 zigzag_shift_p2,
-    output zigzag_t                zigzag_re_p2,
-    output zigzag_t                zigzag_im_p2,
+    output logic    [1:0][SCALED_W-1:0] zigzag_scaled_p2,
+
+    input  logic    [1:0][MAP_W-1:0] map_product_p1,
+    input  shift_t                   map_shift_p1,
+    input  mod_e                     map_mod_p1,
+    input  mod_e                     map_grid_p1,
+    output zigzag_t                  map_re_p1,
+    output zigzag_t                  map_im_p1,
 
     input  centre_t                                      term_centre_p3,
-    input  shift_t                                       term_shift_p3,
-    input  zigzag_t                                      term_re_p3,
-    input  zigzag_t                                      term_im_p3,
+    input  logic      [1:0][SCALED_W-1:0]                term_scaled_p3,
+    input  logic                                         term_prepared_p3,
+    input  shift_t                                       term_prepared_shift_p3,
+    input  zigzag_t                                      term_prepared_re_p3,
+    input  zigzag_t                                      term_prepared_im_p3,
+    output shift_t                                       term_shift_p3,
     input  mod_e                                         term_mod_p3,
+    input  mod_e                                         term_grid_p3,
+    input  logic                                         term_resume_p3,
+    input  logic      [1:0][COORD_W-1:0]                 term_resume_coord_p3,
     input  logic                                         term_head_p3,
     input  error_t                                       term_head_error_p3,
     output frontier_t                                    front_p3,
     output point_t                                       nearest_p3,
-    output logic      [1:0][DIST_W-1:0]                  next_term_p3,
+    output logic      [1:0][COORD_W-1:0]                 nearest_coord_p3,
+    output logic      [DIST_W-1:0]                       next_dist_p3,
     output logic      [1:0][ K_MAX-1:0][ORDER_ERR_W-1:0] order_error_p3,
 
     input  logic [1:0][K_MAX-1:0][ORDER_ERR_W-1:0] order_error_p0,
@@ -34,6 +45,7 @@ module dsd_node_entry
 
   localparam int PRODUCT_W = CENTRE_W + FACTOR_W + 1;
   localparam int COARSE_W = PRODUCT_W - FACTOR_FRAC - COORD_FRAC;
+  localparam int MAP_SHIFT = FACTOR_FRAC + COORD_FRAC;
 
   // c·f, exact
   function automatic logic signed [PRODUCT_W-1:0] product_of(
@@ -41,16 +53,12 @@ module dsd_node_entry
     return PRODUCT_W'(centre) * $signed({1'b0, factor});
   endfunction
 
-  // c' = clamp((c·f) >> 11)
-  function automatic logic signed [SHIFT_W-1:0] shift_of(
-      input logic signed [PRODUCT_W-1:0] product);
-    logic signed [PRODUCT_W-FACTOR_FRAC-1:0] scaled;
-    scaled = (PRODUCT_W - FACTOR_FRAC)'(product >>> FACTOR_FRAC);
-    if (scaled < -(PRODUCT_W - FACTOR_FRAC)'(1 << (SHIFT_W - 1))) begin
-      return {1'b1, {(SHIFT_W - 1) {1'b0}}};
-    end
-    if (scaled > (PRODUCT_W - FACTOR_FRAC)'((1 << (SHIFT_W - 1)) - 1)) begin
-      return {1'b0, {(SHIFT_W - 1) {1'b1}}};
+  // c' = clamp((c·f) >> 11), from the bits above the range
+  function automatic logic signed [SHIFT_W-1:0] shift_of(input logic [SCALED_W-1:0] scaled);
+    logic sign;
+    sign = scaled[SCALED_W-1];
+    if (scaled[SCALED_W-1:SHIFT_W-1] != {(SCALED_W - SHIFT_W + 1) {sign}}) begin
+      return {sign, {(SHIFT_W - 1) {!sign}}};
     end
     return scaled[SHIFT_W-1:0];
   endfunction
@@ -59,16 +67,11 @@ module dsd_node_entry
   // alone, also where c' saturates, because the saturation lies far outside every grid.
   // Within the grid (|floor(c'/2^10)| < L) a0 is that value plus L, halved, and its low bit
   // says up or down. With L a power of two this is bit selection.
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic zigzag_t axis_zigzag(input logic signed [PRODUCT_W-1:0] product,
-                                          input mod_e mod);
-    // verilator lint_on UNUSEDSIGNAL
+  function automatic zigzag_t axis_zigzag(input logic [COARSE_W-1:0] coarse, input mod_e mod);
     zigzag_t zz;
-    logic [COARSE_W-1:0] coarse;
     logic sign;
     logic high;
     logic low;
-    coarse = product[PRODUCT_W-1:FACTOR_FRAC+COORD_FRAC];
     sign   = coarse[COARSE_W-1];
     case (mod)
       MOD_QPSK: begin
@@ -101,17 +104,6 @@ module dsd_node_entry
       zz.up = 1'b1;
     end
     return zz;
-  endfunction
-
-  // Value 2a - L + 1 of index a
-  function automatic logic signed [VALUE_W-1:0] index_value(input logic [3:0] index,
-                                                            input mod_e mod);
-    case (mod)
-      MOD_QPSK:  return {{4{~index[0]}}, 1'b1};
-      MOD_16QAM: return {{3{~index[1]}}, index[0], 1'b1};
-      MOD_64QAM: return {{2{~index[2]}}, index[1:0], 1'b1};
-      default:   return {~index[3], index[2:0], 1'b1};
-    endcase
   endfunction
 
   // First K values of the zigzag, skipping indices off the grid
@@ -157,16 +149,52 @@ module dsd_node_entry
     return value;
   endfunction
 
+  // The low bits only carry into the scaled product
+  // verilator lint_off UNUSEDSIGNAL
   logic signed [PRODUCT_W-1:0] product_re_p2;
   logic signed [PRODUCT_W-1:0] product_im_p2;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign product_re_p2 = product_of(zigzag_centre_p2.re, zigzag_factor_p2);
   assign product_im_p2 = product_of(zigzag_centre_p2.im, zigzag_factor_p2);
-  assign zigzag_shift_p2.re = shift_of(product_re_p2);
-  assign zigzag_shift_p2.im = shift_of(product_im_p2);
-  assign zigzag_re_p2 = axis_zigzag(product_re_p2, zigzag_mod_p2);
-  assign zigzag_im_p2 = axis_zigzag(product_im_p2, zigzag_mod_p2);
+  assign zigzag_scaled_p2[0] = product_re_p2[PRODUCT_W-1:FACTOR_FRAC];
+  assign zigzag_scaled_p2[1] = product_im_p2[PRODUCT_W-1:FACTOR_FRAC];
 
+  // Zigzag of a lower-order modulation: the nearest index from c'_m in the same way, and
+  // the first direction from c' against the index's coordinate
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic zigzag_t map_zigzag(input logic [MAP_W-1:0] product,
+                                         input logic signed [SHIFT_W-1:0] shift, input mod_e mod,
+                                         input mod_e grid);
+    // verilator lint_on UNUSEDSIGNAL
+    zigzag_t zz;
+    logic signed [MAP_W-MAP_SHIFT-1:0] coarse;
+    coarse = product[MAP_W-1:MAP_SHIFT];
+    zz = axis_zigzag(COARSE_W'(coarse), mod);
+    zz.up = shift >= SHIFT_W'(coord_of(index_value(zz.index, mod), mod, grid));
+    return zz;
+  endfunction
+
+  assign map_re_p1 = map_zigzag(map_product_p1[0], map_shift_p1.re, map_mod_p1, map_grid_p1);
+  assign map_im_p1 = map_zigzag(map_product_p1[1], map_shift_p1.im, map_mod_p1, map_grid_p1);
+
+
+  // Shifted centre and zigzags of an entered level, or those a preparation pass made
+  zigzag_t term_re_p3;
+  zigzag_t term_im_p3;
+
+  always_comb begin
+    if (term_prepared_p3) begin
+      term_shift_p3 = term_prepared_shift_p3;
+      term_re_p3 = term_prepared_re_p3;
+      term_im_p3 = term_prepared_im_p3;
+    end else begin
+      term_shift_p3.re = shift_of(term_scaled_p3[0]);
+      term_shift_p3.im = shift_of(term_scaled_p3[1]);
+      term_re_p3 = axis_zigzag(term_scaled_p3[0][SCALED_W-1:COORD_FRAC], term_mod_p3);
+      term_im_p3 = axis_zigzag(term_scaled_p3[1][SCALED_W-1:COORD_FRAC], term_mod_p3);
+    end
+  end
 
   // New frontier: pointers cleared, the nearest cell at the head. The order terms join
   // in the next stage.
@@ -175,34 +203,47 @@ module dsd_node_entry
 
   assign values_re_p3  = axis_values(term_re_p3, term_mod_p3);
   assign values_im_p3  = axis_values(term_im_p3, term_mod_p3);
+  assign nearest_p3.mod = term_mod_p3;
   assign nearest_p3.re = index_value(term_re_p3.index, term_mod_p3);
   assign nearest_p3.im = index_value(term_im_p3.index, term_mod_p3);
+  assign nearest_coord_p3[0] = coord_of(nearest_p3.re, term_mod_p3, term_grid_p3);
+  assign nearest_coord_p3[1] = coord_of(nearest_p3.im, term_mod_p3, term_grid_p3);
 
   always_comb begin
     front_p3            = '0;
     front_p3.axis_re    = values_re_p3;
     front_p3.axis_im    = values_im_p3;
+    front_p3.mod        = term_mod_p3;
     front_p3.head_valid = 1'b1;
     front_p3.head_row   = '0;
     front_p3.head_col   = '0;
     for (int j = 0; j < K_MAX; j++) begin
-      order_error_p3[0][j] = shift_error(term_shift_p3.re, $signed(values_re_p3[j]));
-      order_error_p3[1][j] = shift_error(term_shift_p3.im, $signed(values_im_p3[j]));
+      order_error_p3[0][j] = point_shift_error(term_shift_p3.re, $signed(values_re_p3[j]),
+                                               term_mod_p3, term_grid_p3);
+      order_error_p3[1][j] = point_shift_error(term_shift_p3.im, $signed(values_im_p3[j]),
+                                               term_mod_p3, term_grid_p3);
     end
   end
 
-  // Metric terms of the next node, the nearest point of an entered level or a head
+  // Distance D of the next node: the nearest point of an entered level, the parked point of
+  // a resume, or a head. Both squares and their saturated sum stay in this stage, so the
+  // first stage has a single product.
   error_t next_error;
+  logic [1:0][DIST_W-1:0] next_term;
 
   always_comb begin
     if (term_head_p3) begin
       next_error = term_head_error_p3;
+    end else if (term_resume_p3) begin
+      next_error.re = centre_error(term_centre_p3.re, term_resume_coord_p3[0]);
+      next_error.im = centre_error(term_centre_p3.im, term_resume_coord_p3[1]);
     end else begin
-      next_error.re = centre_error(term_centre_p3.re, nearest_p3.re);
-      next_error.im = centre_error(term_centre_p3.im, nearest_p3.im);
+      next_error.re = point_error(term_centre_p3.re, nearest_p3.re, nearest_p3.mod, term_grid_p3);
+      next_error.im = point_error(term_centre_p3.im, nearest_p3.im, nearest_p3.mod, term_grid_p3);
     end
-    next_term_p3[0] = metric_term(next_error.re);
-    next_term_p3[1] = metric_term(next_error.im);
+    next_term[0] = metric_term(next_error.re);
+    next_term[1] = metric_term(next_error.im);
+    next_dist_p3 = dist_sum(next_term[0], next_term[1]);
   end
 
   // Order terms of the frontier entered in the last pass

@@ -1,9 +1,9 @@
 // Node metric: increment of the issued node and the centre of the level below.
 // The first stage forms D·w with the energy term folded into the same product sum, and
-// the R·x partial products of the entry level; the second adds them up. The partial
-// products stay apart until the second stage so that it holds a single carry-save sum
-// and one carry-propagate add. The node brings D as its two axis terms, which enter the
-// product as two rows each, so no add sits in front of the multiply.
+// the R·X products of the entry level; the second adds them up. The products stay apart
+// until the second stage so that it holds a single carry-save sum and one
+// carry-propagate add. The node brings D already summed and saturated, so the first
+// stage has one product on every path.
 module dsd_node_metric
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
@@ -28,35 +28,27 @@ module dsd_node_metric
     output centre_t                centre_p1
 );
 
-  // Weighted distance plus energy, ((D·w) >> 7) + E as one product sum. D saturates
-  // where the two terms carry out, and then the product takes D = 2^16 - 1.
+  // Weighted distance plus energy, ((D·w) >> 7) + E as one product sum. D arrives
+  // saturated from the fourth stage.
   logic [WEIGHT_W-1:0] weight_p0;
   logic [ENERGY_SUM_W-1:0] energy_p0;
-  logic [DIST_W:0] distance_p0;
   logic [DIST_W+WEIGHT_W-1:0] energy_row_p0;
   logic [DIST_W+WEIGHT_W-1:0] weighted_p0;
 
   assign weight_p0 = issue_node_p0.weight;
-  assign energy_p0 = point_energy(issue_node_p0.x, issue_ctx_p0.re.level_mod[issue_node_p0.level]);
+  assign energy_p0 = point_energy(issue_node_p0.x,
+                                  alphabet_top(issue_ctx_p0.re.alphabet[issue_node_p0.level]));
   assign energy_row_p0 = (DIST_W + WEIGHT_W)'(energy_p0) << WEIGHT_FRAC;
-  assign distance_p0 = {1'b0, issue_node_p0.term[0]} + {1'b0, issue_node_p0.term[1]};
-
-  always_comb begin
-    if (distance_p0[DIST_W]) begin
-      weighted_p0 = DIST_MAX * weight_p0 + energy_row_p0;
-    end else begin
-      weighted_p0 = issue_node_p0.term[0] * weight_p0 + issue_node_p0.term[1] * weight_p0
-          + energy_row_p0;
-    end
-  end
-
+  assign weighted_p0 = issue_node_p0.distance * weight_p0 + energy_row_p0;
   assign inc_p0 = INC_W'(weighted_p0 >> WEIGHT_FRAC);
 
-  // Partial products of the entry level, one lane per level above it
+  // Products R·X of the entry level, one lane per level above it. The issued node's own
+  // lane takes its coordinates, the others those the last stage laid out. A dropped level
+  // has X = 0, so its lane is off.
   always_comb begin
     prod_p0 = '0;
     for (int j = 1; j < MAX_LAYERS; j++) begin
-      point_t x;
+      logic [1:0][COORD_W-1:0] x;
       cplx16_t r;
       logic lane_on;
       logic signed [PROD_W-1:0] r_re;
@@ -64,18 +56,17 @@ module dsd_node_metric
       logic signed [PROD_W-1:0] x_re;
       logic signed [PROD_W-1:0] x_im;
       if (issue_p0 && (LEVEL_W'(unsigned'(j)) == issue_node_p0.level)) begin
-        x = issue_node_p0.x;
-      end else if ((issue_ctx_p0.state == CTX_COUNTER) && (LEVEL_W'(unsigned'(j)) > issue_ctx_p0.s2_level)) begin
-        x = issue_ctx_p0.best[j];
+        x = issue_ctx_p0.next_coord;
       end else begin
-        x = issue_ctx_p0.path[j];
+        x = issue_ctx_p0.lane[j];
       end
-      r = issue_ctx_p0.re.rbar[rbar_index(entry_level_p0, LEVEL_W'(unsigned'(j)))];
-      lane_on = entry_p0 && (3'(unsigned'(j)) < issue_ctx_p0.re.nt) && (LEVEL_W'(unsigned'(j)) > entry_level_p0);
+      r = issue_ctx_p0.lane_rbar[j];
+      lane_on = entry_p0 && (3'(unsigned'(j)) < issue_ctx_p0.re.nt) && !issue_ctx_p0.re.drop[j]
+          && (LEVEL_W'(unsigned'(j)) > entry_level_p0);
       r_re = PROD_W'(r.re);
       r_im = PROD_W'(r.im);
-      x_re = PROD_W'(x.re);
-      x_im = PROD_W'(x.im);
+      x_re = PROD_W'($signed(x[0]));
+      x_im = PROD_W'($signed(x[1]));
       if (lane_on) begin
         prod_p0[j-1][0] = $unsigned(r_re * x_re);
         prod_p0[j-1][1] = $unsigned(r_im * x_im);
@@ -103,15 +94,23 @@ module dsd_node_metric
   assign entry_mod_p1 = sum_ctx_p1.re.level_mod[sum_side_p1.entry_level];
   assign limit_p1 = ACC_W'(centre_limit(entry_mod_p1));
 
+
+  // acc = ȳ - floor(S / 2^10) for the sum S of the products, taken as
+  // floor((ȳ·2^10 + 2^10 - 1 - S) / 2^10) so that the floor stays a plain shift
+  logic signed [SUM_W-1:0] sum_re_p1;
+  logic signed [SUM_W-1:0] sum_im_p1;
+
   always_comb begin
-    acc_re_p1 = ACC_W'(ybar_p1.re);
-    acc_im_p1 = ACC_W'(ybar_p1.im);
+    sum_re_p1 = SUM_W'($signed({ybar_p1.re, {COORD_FRAC{1'b1}}}));
+    sum_im_p1 = SUM_W'($signed({ybar_p1.im, {COORD_FRAC{1'b1}}}));
     for (int j = 0; j < MAX_LAYERS - 1; j++) begin
-      acc_re_p1 = acc_re_p1 - ACC_W'($signed(sum_side_p1.prod[j][0])) +
-          ACC_W'($signed(sum_side_p1.prod[j][1]));
-      acc_im_p1 = acc_im_p1 - ACC_W'($signed(sum_side_p1.prod[j][2])) -
-          ACC_W'($signed(sum_side_p1.prod[j][3]));
+      sum_re_p1 = sum_re_p1 - SUM_W'($signed(sum_side_p1.prod[j][0])) +
+          SUM_W'($signed(sum_side_p1.prod[j][1]));
+      sum_im_p1 = sum_im_p1 - SUM_W'($signed(sum_side_p1.prod[j][2])) -
+          SUM_W'($signed(sum_side_p1.prod[j][3]));
     end
+    acc_re_p1 = ACC_W'(sum_re_p1 >>> COORD_FRAC);
+    acc_im_p1 = ACC_W'(sum_im_p1 >>> COORD_FRAC);
   end
 
   always_comb begin

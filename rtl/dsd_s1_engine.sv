@@ -25,36 +25,43 @@ module dsd_s1_engine
     output ctx_t  climb_ctx_out_p3
 );
 
-  // Row pointers and head candidates of the issued level
+  // Row pointers and head candidates of the enumerator that issued, or of one that a
+  // preparation pass has just filled
   always_comb begin
     frontier_t front;
+    logic [LEVEL_W-1:0] level;
+    mod_e mod;
     logic [2:0] k_count;
     head_ctx_out_p1  = head_ctx_p1;
     head_side_out_p1 = head_side_p1;
-    front            = head_ctx_p1.front[head_side_p1.node.level];
-    k_count          = cand_count(head_ctx_p1.re.level_mod[head_side_p1.node.level]);
+    level = head_side_p1.update ? head_side_p1.update_level : head_side_p1.node.level;
+    mod = head_side_p1.update ? head_side_p1.update_mod : head_side_p1.node.x.mod;
+    front = enum_get(head_ctx_p1, level, mod);
+    k_count = cand_count(front.mod);
     if (head_side_p1.issue && head_side_p1.node.from_head) begin
       front.ptr[front.head_row] = front.ptr[front.head_row] + 1'b1;
-      head_ctx_out_p1.front[head_side_p1.node.level] = front;
+      head_ctx_out_p1 = enum_put(head_ctx_p1, level, mod, front);
     end
+    head_side_out_p1.update_level = level;
+    head_side_out_p1.update_mod = mod;
     for (int i = 0; i < K_MAX; i++) begin
       logic [PTR_W-1:0] col;
       col = front.ptr[i];
-      head_side_out_p1.head_cand[i] = order_sum(front.order_re[i], front.order_im[col[CAND_W-1:0]]);
+      head_side_out_p1.head_cand[i] = order_sum(front.order_re[i], front.order_im[col[ROW_W-1:0]]);
       head_side_out_p1.head_elig[i] = (3'(unsigned'(i)) < k_count) && ({1'b0, col} < {1'b0, k_count})
           && ((i == 0) || (front.ptr[(i+K_MAX-1)%K_MAX] > col));
     end
   end
 
   // Smallest eligible head, the lower row on a tie
-  function automatic logic [CAND_W:0] pick_row(input logic [K_MAX-1:0][ORDER_DIST_W-1:0] cand,
+  function automatic logic [ROW_W:0] pick_row(input logic [K_MAX-1:0][ORDER_DIST_W-1:0] cand,
                                                input logic [K_MAX-1:0] elig);
     logic a_low;
     logic a_high;
     logic [ORDER_DIST_W-1:0] d_low;
     logic [ORDER_DIST_W-1:0] d_high;
-    logic [CAND_W-1:0] r_low;
-    logic [CAND_W-1:0] r_high;
+    logic [ROW_W-1:0] r_low;
+    logic [ROW_W-1:0] r_high;
     a_low  = elig[0] || elig[1];
     r_low  = (elig[0] && (!elig[1] || (cand[0] <= cand[1]))) ? 2'd0 : 2'd1;
     d_low  = cand[r_low];
@@ -73,9 +80,13 @@ module dsd_s1_engine
     frontier_t front;
     // verilator lint_on UNUSEDSIGNAL
     error_t error;
-    front = c.front[level];
-    error.re = centre_error(c.centre[level].re, $signed(front.axis_re[front.head_row]));
-    error.im = centre_error(c.centre[level].im, $signed(front.axis_im[front.head_col]));
+    mod_e grid;
+    front = enum_get(c, level, c.lead[level].mod);
+    grid = c.re.level_mod[level];
+    error.re = point_error(c.centre[level].re, $signed(front.axis_re[front.head_row]), front.mod,
+                           grid);
+    error.im = point_error(c.centre[level].im, $signed(front.axis_im[front.head_col]), front.mod,
+                           grid);
     return error;
   endfunction
 
@@ -83,37 +94,58 @@ module dsd_s1_engine
   always_comb begin
     ctx_t c;
     side_t s;
-    logic [CAND_W:0] row;
+    logic [ROW_W:0] row;
     logic [LEVEL_W-1:0] k;
-    logic [2:0] nt;
-    logic [CAP_W-1:0] limit;
+    logic [MAX_LAYERS-1:0] live;
+    logic [LEVEL_W-1:0] top;
+    logic [LEVEL_W-1:0] below;
+    logic resume;
+    logic [CAP_W-1:0] own;
     logic capped;
     logic stop;
     logic climb;
     logic [LEVEL_W:0] target;
     logic found;
     logic [LEVEL_W-1:0] head_level;
+    frontier_t front;
     c = decide_ctx_p2;
     s = decide_side_p2;
     k = s.node.level;
-    nt = c.re.nt;
-    limit = ({1'b0, c.re.t1} < c.re.cap) ? CAP_W'(c.re.t1) : c.re.cap;
-    capped = c.visits >= limit;
+    live = tree_levels(c.re.nt, c.re.drop);
+    top = level_top(live);
+    below = level_below(k, live);
+    resume = c.re.run == RUN_RESUME;
+    own = c.visits - c.re.visits_start;
+    capped = !resume && ((own >= CAP_W'(c.re.s1_limit)) || (c.visits >= c.re.cap));
     stop = 1'b0;
     climb = 1'b0;
     target = '0;
     found = 1'b0;
     head_level = '0;
     row = pick_row(s.head_cand, s.head_elig);
+
+    // New head of the enumerator, which the last stage passes on to its level
+    front = enum_get(decide_ctx_p2, s.update_level, s.update_mod);
+    front.head_valid = row[ROW_W];
+    front.head_row = row[ROW_W-1:0];
+    front.head_col = front.ptr[row[ROW_W-1:0]][ROW_W-1:0];
+    front.head_dist = s.head_cand[row[ROW_W-1:0]];
+    if (((c.state == CTX_SEARCH) && s.issue && s.node.from_head) || s.update) begin
+      c = enum_put(c, s.update_level, s.update_mod, front);
+      s.update = 1'b1;
+    end
+
+    // First child of a prepared level, taken like a climb
+    if ((c.state == CTX_PREP) && c.prep_select) begin
+      s.action = ACT_HEAD;
+      s.action_level = c.prep_level;
+      s.error = head_error(decide_ctx_p2, c.prep_level);
+    end
+
     if ((c.state == CTX_SEARCH) && s.issue) begin
-      if (s.node.from_head) begin
-        c.front[k].head_valid = row[CAND_W];
-        c.front[k].head_row   = row[CAND_W-1:0];
-        c.front[k].head_col   = c.front[k].ptr[row[CAND_W-1:0]][CAND_W-1:0];
-      end
 
       if (!s.pass) begin
-        if ({1'b0, k} == nt - 3'd1) begin
+        if (k == top) begin
           stop = 1'b1;
         end else begin
           climb  = 1'b1;
@@ -127,9 +159,9 @@ module dsd_s1_engine
           c.best_centre[l] = c.centre[l];
           c.best_shift[l]  = c.shift[l];
           c.best_pm[l]     = (l == 0) ? s.metric : c.pm[l];
-          c.diff[l]        = s.metric - parent_of(c.pm, LEVEL_W'(unsigned'(l)), nt);
+          c.diff[l]        = s.metric - parent_of(c.pm, LEVEL_W'(unsigned'(l)), live);
         end
-        if (nt == 3'd1) begin
+        if ((top == '0) || resume) begin
           stop = 1'b1;
         end else begin
           climb  = 1'b1;
@@ -138,13 +170,13 @@ module dsd_s1_engine
       end else begin
         c.pm[k]     = s.metric;
         c.path[k]   = s.node.x;
-        c.diff[k-1] = c.radius - s.metric;
+        c.diff[below] = c.radius - s.metric;
         if (capped) begin
           stop = 1'b1;
           c.s1_cap_hit = 1'b1;
         end else begin
           s.action = ACT_ENTER;
-          s.action_level = k - 1'b1;
+          s.action_level = below;
         end
       end
 
@@ -156,8 +188,8 @@ module dsd_s1_engine
           c.s1_cap_hit = 1'b1;
         end else begin
           for (int l = MAX_LAYERS - 1; l >= 1; l--) begin
-            if ((3'(unsigned'(l)) < nt) && (3'(unsigned'(l)) >= target)
-                && decide_ctx_p2.front[l].head_valid) begin
+            if (live[l] && (3'(unsigned'(l)) >= target)
+                && decide_ctx_p2.lead[l].valid) begin
               found = 1'b1;
               head_level = LEVEL_W'(unsigned'(l));
             end
@@ -188,20 +220,30 @@ module dsd_s1_engine
     frontier_t front;
     // verilator lint_on UNUSEDSIGNAL
     c = climb_ctx_p3;
-    front = c.front[climb_side_p3.action_level];
-    if (climb_ctx_p3.state == CTX_SEARCH) begin
+    front = enum_get(c, climb_side_p3.action_level, c.lead[climb_side_p3.action_level].mod);
+    if ((climb_ctx_p3.state == CTX_SEARCH) || (climb_ctx_p3.state == CTX_PREP)) begin
       if (climb_side_p3.action == ACT_HEAD) begin
+        c.state          = CTX_SEARCH;
+        c.prep_select    = 1'b0;
+        c.next.x.mod     = front.mod;
         c.next.level     = climb_side_p3.action_level;
         c.next.x.re      = $signed(front.axis_re[front.head_row]);
         c.next.x.im      = $signed(front.axis_im[front.head_col]);
-        c.next.parent    = parent_of(c.pm, climb_side_p3.action_level, c.re.nt);
+        c.next_coord[0]  = coord_of($signed(front.axis_re[front.head_row]), front.mod,
+                                    c.re.level_mod[climb_side_p3.action_level]);
+        c.next_coord[1]  = coord_of($signed(front.axis_im[front.head_col]), front.mod,
+                                    c.re.level_mod[climb_side_p3.action_level]);
+        c.next.parent    = parent_of(c.pm, climb_side_p3.action_level,
+                                     tree_levels(c.re.nt, c.re.drop));
         c.next.diff      = c.diff[climb_side_p3.action_level];
         c.next.test      = c.have_leaf;
         c.next.from_head = 1'b1;
+      end else if ((climb_side_p3.action == ACT_S1_END) && (c.re.run == RUN_EXTENDED)) begin
+        c.state = CTX_DONE;
       end else if (climb_side_p3.action == ACT_S1_END) begin
         c.state     = CTX_RANK;
         c.thr       = sat_add(c.radius, INC_W'(c.re.lmax));
-        c.s2_level  = LEVEL_W'(c.re.nt - 3'd1);
+        c.s2_level  = LEVEL_W'(c.re.ns - 3'd1);
         c.started   = '0;
         c.rank_used = '0;
       end

@@ -55,7 +55,9 @@ module dsd_s2_engine
 
   // Ranked level and its flipped axis values
   logic [LEVEL_W-1:0] rank_level_p0;
+  // verilator lint_off UNUSEDSIGNAL
   point_t rank_point_p0;
+  // verilator lint_on UNUSEDSIGNAL
   centre_t rank_centre_p0;
   shift_t rank_shift_p0;
   mod_e rank_mod_p0;
@@ -83,13 +85,17 @@ module dsd_s2_engine
       centre = (q % 2 == 0) ? rank_centre_p0.re : rank_centre_p0.im;
       shift = (q % 2 == 0) ? rank_shift_p0.re : rank_shift_p0.im;
       flip_value_p0[q] = $unsigned(value);
-      flip_err_p0[q] = $unsigned(centre_error(centre, value));
-      flip_order_err_p0[q] = $unsigned(shift_error(shift, value));
+      flip_err_p0[q] = $unsigned(point_error(centre, value, rank_mod_p0, rank_mod_p0));
+      flip_order_err_p0[q] = $unsigned(point_shift_error(shift, value, rank_mod_p0, rank_mod_p0));
     end
-    flip_err_hat_p0[0] = $unsigned(centre_error(rank_centre_p0.re, rank_point_p0.re));
-    flip_err_hat_p0[1] = $unsigned(centre_error(rank_centre_p0.im, rank_point_p0.im));
-    flip_order_err_hat_p0[0] = $unsigned(shift_error(rank_shift_p0.re, rank_point_p0.re));
-    flip_order_err_hat_p0[1] = $unsigned(shift_error(rank_shift_p0.im, rank_point_p0.im));
+    flip_err_hat_p0[0] =
+        $unsigned(point_error(rank_centre_p0.re, rank_point_p0.re, rank_mod_p0, rank_mod_p0));
+    flip_err_hat_p0[1] =
+        $unsigned(point_error(rank_centre_p0.im, rank_point_p0.im, rank_mod_p0, rank_mod_p0));
+    flip_order_err_hat_p0[0] = $unsigned(
+        point_shift_error(rank_shift_p0.re, rank_point_p0.re, rank_mod_p0, rank_mod_p0));
+    flip_order_err_hat_p0[1] = $unsigned(
+        point_shift_error(rank_shift_p0.im, rank_point_p0.im, rank_mod_p0, rank_mod_p0));
   end
 
   // Axis terms of the flips
@@ -280,10 +286,11 @@ module dsd_s2_engine
         end else begin
           c.next.x.re = $signed(value[pick]);
         end
-        c.next.term[0] = metric[pick];
-        c.next.term[1] = '0;
-        c.next.parent = parent_of(c.best_pm, k, c.re.nt);
-        c.next.diff = c.thr - parent_of(c.best_pm, k, c.re.nt);
+        c.next_coord[0] = grid_coord(c.next.x.re);
+        c.next_coord[1] = grid_coord(c.next.x.im);
+        c.next.distance = metric[pick];
+        c.next.parent = parent_of(c.best_pm, k, tree_levels(c.re.nt, c.re.drop));
+        c.next.diff = c.thr - parent_of(c.best_pm, k, tree_levels(c.re.nt, c.re.drop));
         c.next.test = 1'b1;
         c.next.from_head = 1'b0;
       end else if (pick_side_p3.action == ACT_RANK) begin
@@ -305,7 +312,7 @@ module dsd_s2_engine
           label = point_label(x, c.re.level_mod[l]);
           label_hat = point_label(c.best[l], c.re.level_mod[l]);
           for (int q = 0; q < BITS_MAX; q++) begin
-            if ((3'(unsigned'(l)) < c.re.nt) && (label[q] != label_hat[q])
+            if ((3'(unsigned'(l)) < c.re.ns) && (label[q] != label_hat[q])
                 && (pick_side_p3.gain < c.delta[l][q])) begin
               c.delta[l][q] = pick_side_p3.gain;
             end

@@ -12,6 +12,9 @@ module dsd_engine_checker
     input logic                   eng_llr_valid,
     input logic                   llr_eng_ready,
     input result_t                eng_llr_result,
+    input logic                   eng_cls_park_valid,
+    input logic                   cls_eng_park_ready,
+    input park_t                  eng_cls_park,
     input logic                   eng_idle,
     input logic    [         1:0] id_q          [STAGES],
     input side_t                  issue_side,
@@ -28,12 +31,14 @@ module dsd_engine_checker
 
   logic accept;
   logic deliver;
+  logic park;
   logic [1:0] issue_id;
 
   assign issue_id = id_q[0];
 
   assign accept   = disp_eng_valid && eng_disp_ready;
   assign deliver  = eng_llr_valid && llr_eng_ready;
+  assign park     = eng_cls_park_valid && cls_eng_park_ready;
 
   // The reset checks start at the second edge, because flops behind a reset
   // synchronizer that starts low in a random initial state see no falling edge
@@ -60,6 +65,18 @@ module dsd_engine_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_llr_valid && !llr_eng_ready |=> jp_flush || eng_llr_valid)
   else $error("dsd_engine: eng_llr_valid dropped without ready");
+
+  assert_park_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_cls_park_valid && !cls_eng_park_ready |=> jp_flush || eng_cls_park_valid)
+  else $error("dsd_engine: eng_cls_park_valid dropped without ready");
+
+  assert_park_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_cls_park_valid && !cls_eng_park_ready |=> jp_flush || $stable(
+      eng_cls_park
+  ))
+  else $error("dsd_engine: eng_cls_park changed while stalled");
 
   assert_result_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -103,7 +120,7 @@ module dsd_engine_checker
     end else begin
       if (slot_take) begin
         context_cap[id_q[0]]    <= slot_task_q.cap;
-        context_visits[id_q[0]] <= '0;
+        context_visits[id_q[0]] <= {1'b0, slot_task_q.visits_start};
       end
       if (issue_side.issue) begin
         context_visits[id_q[0]] <= context_visits[id_q[0]] + 1'b1;
@@ -135,11 +152,25 @@ module dsd_engine_checker
   // No negative increment: a child's metric never drops below its parent's, and in
   // stage 1 that parent is the metric of the path above the node
   logic [METRIC_W-1:0] path_parent;
-  logic [LEVEL_W:0] parent_level;
+  logic [MAX_LAYERS-1:0] live_levels;
 
-  assign parent_level = {1'b0, side_q[1].node.level} + 1'b1;
-  assign path_parent = ({1'b0, parent_level} >= {1'b0, stage_ctx[1].re.nt}) ? '0
-      : stage_ctx[1].pm[parent_level[LEVEL_W-1:0]];
+  // The parent is the nearest level above that is not dropped
+  always_comb begin
+    path_parent = '0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      live_levels[l] = (3'(unsigned'(l)) < stage_ctx[1].re.nt) && !stage_ctx[1].re.drop[l];
+    end
+    for (int l = MAX_LAYERS - 1; l >= 1; l--) begin
+      if (live_levels[l] && (LEVEL_W'(unsigned'(l)) > side_q[1].node.level)) begin
+        path_parent = stage_ctx[1].pm[l];
+      end
+    end
+  end
+
+  assert_dropped_level_not_visited :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      side_q[1].issue |-> live_levels[side_q[1].node.level])
+  else $error("dsd_engine: visit at level %0d, which is dropped or unused", side_q[1].node.level);
 
   assert_metric_not_below_parent :
   assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
@@ -160,11 +191,14 @@ module dsd_engine_checker
         path_parent
     );
 
-  // One result per accepted task, within the task's cap
+  // One result per accepted task, within the task's cap, and for an extended run exactly
+  // one park record and no result
   logic             outstanding       [TAGS];
+  logic             extended          [TAGS];
   logic [CAP_W-1:0] tag_cap           [TAGS];
   int               outstanding_count;
   logic             stray_result;
+  logic             stray_park;
   logic             duplicate_task;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,21 +217,36 @@ module dsd_engine_checker
       if (deliver) begin
         outstanding[eng_llr_result.tag] <= 1'b0;
       end
+      if (park) begin
+        outstanding[eng_cls_park.tag] <= 1'b0;
+      end
       if (accept) begin
         outstanding[disp_eng_task.tag] <= 1'b1;
+        extended[disp_eng_task.tag]    <= disp_eng_task.run == RUN_EXTENDED;
         tag_cap[disp_eng_task.tag]     <= disp_eng_task.cap;
       end
-      outstanding_count <= outstanding_count + int'(accept) - int'(deliver);
+      outstanding_count <= outstanding_count + int'(accept) - int'(deliver) - int'(park);
     end
   end
 
-  assign stray_result = deliver && !outstanding[eng_llr_result.tag];
+  assign stray_result = deliver && (!outstanding[eng_llr_result.tag] || extended[eng_llr_result.tag]);
+  assign stray_park = park && (!outstanding[eng_cls_park.tag] || !extended[eng_cls_park.tag]);
   assign duplicate_task = accept && outstanding[disp_eng_task.tag]
-      && !(deliver && (eng_llr_result.tag == disp_eng_task.tag));
+      && !(deliver && (eng_llr_result.tag == disp_eng_task.tag))
+      && !(park && (eng_cls_park.tag == disp_eng_task.tag));
 
   assert_result_for_accepted_task :
   assert property (@(posedge clk) disable iff (!rst_n || jp_flush) !stray_result)
-  else $error("dsd_engine: result for tag %0d that was not accepted", eng_llr_result.tag);
+  else $error("dsd_engine: result for tag %0d that was not accepted or must park", eng_llr_result.tag);
+
+  assert_park_for_extended_task :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush) !stray_park)
+  else $error("dsd_engine: park record for tag %0d that is not an extended run in flight", eng_cls_park.tag);
+
+  assert_park_within_cap :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      park |-> eng_cls_park.visits <= tag_cap[eng_cls_park.tag])
+  else $error("dsd_engine: park record for tag %0d over its cap", eng_cls_park.tag);
 
   assert_tag_not_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n || jp_flush) !duplicate_task)

@@ -7,4 +7,5 @@ rtl/dsd_s2_engine.sv
 rtl/dsd_engine.sv
 dv/sva/dsd_engine_checker.sv
 -f dv/model/model.f
+dv/unit/engine/tb_engine_model.cpp
 dv/unit/engine/tb_engine.sv

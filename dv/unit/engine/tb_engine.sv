@@ -4,6 +4,13 @@ module tb_engine;
   import dsd_pkg::*;
   import dsd_model_pkg::*;
 
+  // The model's run of one task, with the park record when it is an extended run
+  import "DPI-C" function int tb_engine_model_run(
+    input bit [$bits(task_t)-1:0] task_in,
+    output bit [$bits(result_t)-1:0] result,
+    output bit [$bits(park_t)-1:0] park
+  );
+
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int TAGS = 256;
   localparam int LOAD_TASKS = 3000;
@@ -18,6 +25,23 @@ module tb_engine;
     MIX_SLOT,
     MIX_ZERO_B
   } mix_e;
+
+  // Runs of an interference job
+  typedef enum int {
+    RUN_KIND_EXTENDED,
+    RUN_KIND_DECIDED,
+    RUN_KIND_RERUN,
+    RUN_KIND_RESUME
+  } run_kind_e;
+
+  // Interference scenes
+  typedef enum int {
+    SCENE_RANDOM,
+    SCENE_STRONG,
+    SCENE_QAM256,
+    SCENE_SIC,
+    SCENE_NEAR_CAP
+  } scene_e;
 
   // Directed level shapes of the ML metric, one modulation at a time
   typedef enum int {
@@ -36,6 +60,9 @@ module tb_engine;
   logic eng_llr_valid;
   logic llr_eng_ready;
   result_t eng_llr_result;
+  logic eng_cls_park_valid;
+  logic cls_eng_park_ready;
+  park_t eng_cls_park;
   logic eng_idle;
 
   int seed;
@@ -45,6 +72,11 @@ module tb_engine;
   int gap_percent;
 
   result_t expected[TAGS];
+  park_t expected_park[TAGS];
+  logic parks[TAGS];
+  logic intf_case[TAGS];
+  run_kind_e kind_of[TAGS];
+  scene_e scene_of[TAGS];
   task_t sent[TAGS];
   logic pending[TAGS];
   logic [T2_W-1:0] task_t2[TAGS];
@@ -68,6 +100,9 @@ module tb_engine;
       .eng_llr_valid (eng_llr_valid),
       .llr_eng_ready (llr_eng_ready),
       .eng_llr_result(eng_llr_result),
+      .eng_cls_park_valid(eng_cls_park_valid),
+      .cls_eng_park_ready(cls_eng_park_ready),
+      .eng_cls_park  (eng_cls_park),
       .eng_idle      (eng_idle)
   );
 
@@ -128,6 +163,23 @@ module tb_engine;
     return total;
   endfunction
 
+  // Fields of a plain job: every level desired with its own modulation, a decided run
+  function automatic void plain_fields(inout task_t t);
+    t.run = RUN_DECIDED;
+    t.ns = t.nt;
+    t.s1_limit = t.t1;
+    t.visits_start = '0;
+    t.drop = '0;
+    t.level_interferer = '0;
+    t.level_index = '0;
+    t.cls_group = '0;
+    t.path = '0;
+    t.resume_s1_cap_hit = 1'b0;
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      t.alphabet[l] = CAND_W'(1) << int'(t.level_mod[l]);
+    end
+  endfunction
+
   function automatic task_t make_task(input mix_e mix, input logic [7:0] tag);
     task_t t;
     int spread;
@@ -185,6 +237,7 @@ module tb_engine;
       default: t.t1 = 8'(($urandom % 4 == 0) ? draw(int'(t.nt), 255) : draw(int'(t.nt), 40));
     endcase
     t.cap = CAP_W'(int'(t.t1) + stage2_budget(t));
+    plain_fields(t);
     if (mix == MIX_TIGHT) begin
       t.cap = CAP_W'(draw(int'(t.t1), int'(t.cap)));
       if ($urandom % 2 == 1) begin
@@ -280,8 +333,255 @@ module tb_engine;
       t.t1 = 8'(t.nt);
     end
     t.cap = CAP_W'(int'(t.t1) + stage2_budget(t));
+    plain_fields(t);
     return t;
   endfunction
+
+  // Interference tasks. Levels 0 to NS-1 are desired, the interferers sit above them, and
+  // interferer i's level has the grid of its finest candidate.
+  function automatic logic [CAND_W-1:0] draw_cand();
+    logic [CAND_W-1:0] cand;
+    do begin
+      cand = CAND_W'($urandom);
+    end while ($countones(cand) < 2);
+    return cand;
+  endfunction
+
+  function automatic mod_e top_of(input logic [CAND_W-1:0] set);
+    for (int m = 3; m >= 0; m--) begin
+      if (set[m]) return mod_e'(m);
+    end
+    return MOD_QPSK;
+  endfunction
+
+  function automatic mod_e draw_member(input logic [CAND_W-1:0] set);
+    mod_e m;
+    do begin
+      m = mod_e'($urandom % 4);
+    end while (!set[m]);
+    return m;
+  endfunction
+
+  // Coordinate of axis index a of modulation m on grid g, in Q5.10, from the Interference
+  // mode tables of the Detection chapter
+  function automatic int coord(input mod_e grid, input mod_e mod, input int index);
+    int side;
+    int value;
+    int size;
+    int x;
+    side = int'(mod_side(mod));
+    value = 2 * index - side + 1;
+    size = (value < 0) ? -value : value;
+    if (mod == grid) return value * 1024;
+    case ({grid, mod})
+      {MOD_16QAM, MOD_QPSK}: x = 2290;
+      {MOD_64QAM, MOD_QPSK}: x = 4693;
+      {MOD_64QAM, MOD_16QAM}: x = (size == 1) ? 2099 : 6296;
+      {MOD_256QAM, MOD_QPSK}: x = 9441;
+      {MOD_256QAM, MOD_16QAM}: x = (size == 1) ? 4222 : 12666;
+      default: x = (size == 1) ? 2060 : (size == 3) ? 6180 : (size == 5) ? 10301 : 14421;
+    endcase
+    return (value < 0) ? -x : x;
+  endfunction
+
+  function automatic logic [15:0] clip16(input longint v);
+    return 16'((v > 32767) ? 32767 : (v < -32768) ? -32768 : v);
+  endfunction
+
+  function automatic int desired_budget(input task_t t);
+    int total;
+    total = 0;
+    for (int i = int'(t.nt - t.ns) + 1; i <= int'(t.nt); i++) begin
+      total += int'(t.b[i-1]) * (int'(t.nt) + 1 - i);
+    end
+    return total;
+  endfunction
+
+  function automatic task_t make_intf(input run_kind_e kind, input scene_e scene, input int ni,
+                                      input logic [CAND_W-1:0] fixed_cand, input logic [7:0] tag);
+    task_t t;
+    logic [NI_MAX-1:0][CAND_W-1:0] cand;
+    mod_e [NI_MAX-1:0] decision;
+    int nt;
+    int ns;
+    int t2;
+    int u;
+    longint acc;
+    int point_re[MAX_LAYERS];
+    int point_im[MAX_LAYERS];
+    mod_e point_mod[MAX_LAYERS];
+    logic swap;
+    t = '0;
+    t.tag = tag;
+    t.slot = 1'($urandom);
+    t.cls_group = CLS_GROUP_W'($urandom);
+    nt = draw(ni + 1, 4);
+    ns = nt - ni;
+    t.nt = 3'(nt);
+    t.ns = 3'(ns);
+    for (int i = 0; i < NI_MAX; i++) begin
+      cand[i] = (fixed_cand != '0) ? fixed_cand : draw_cand();
+      if (scene == SCENE_QAM256) begin
+        cand[i] = 4'b0011;
+      end
+      decision[i] = draw_member(cand[i]);
+    end
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      t.level_mod[l] = mod_e'($urandom % 4);
+      if (scene == SCENE_QAM256) begin
+        t.level_mod[l] = MOD_256QAM;
+      end
+      t.alphabet[l] = CAND_W'(1) << int'(t.level_mod[l]);
+    end
+    swap = (ni == 2) && ($urandom % 2 == 1);
+    for (int l = ns; l < nt; l++) begin
+      int i;
+      i = (l - ns) ^ int'(swap);
+      t.level_interferer[l] = 1'b1;
+      t.level_index[l] = 1'(i);
+      t.level_mod[l] = top_of(cand[i]);
+      t.alphabet[l] = (kind == RUN_KIND_EXTENDED) ? cand[i] : (CAND_W'(1) << int'(decision[i]));
+      if ((scene == SCENE_RANDOM) && ($urandom % 4 == 0)) begin
+        t.drop[l] = 1'b1;
+      end
+    end
+
+    // Budget: T2 over the desired levels, and cap at least 2·NT
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      t.b[l] = 4'(draw(1, 8));
+    end
+    t.t1 = 8'(($urandom % 5 == 0) ? draw(nt, 255) : draw(nt, 40));
+    if (scene == SCENE_SIC) begin
+      t.t1 = 8'(nt);
+    end
+    t2 = desired_budget(t);
+    while (int'(t.t1) + t2 < 2 * nt) begin
+      if (scene == SCENE_SIC) begin
+        t.b[nt-1] = t.b[nt-1] + 1'b1;
+        t2 = desired_budget(t);
+      end else begin
+        t.t1 = t.t1 + 1'b1;
+      end
+    end
+    t.cap = CAP_W'(int'(t.t1) + t2);
+    case (kind)
+      RUN_KIND_EXTENDED: begin
+        t.run = RUN_EXTENDED;
+        t.s1_limit = 8'((int'(t.t1) < int'(t.cap) - nt) ? int'(t.t1) : int'(t.cap) - nt);
+      end
+      RUN_KIND_DECIDED: begin
+        t.run = RUN_DECIDED;
+        t.s1_limit = t.t1;
+      end
+      RUN_KIND_RERUN: begin
+        int keep;
+        int limit;
+        u = (scene == SCENE_NEAR_CAP) ? int'(t.cap) - nt - draw(0, 2) : draw(nt, int'(t.cap) - nt);
+        u = (u < nt) ? nt : u;
+        keep = ns * (ns + 1) / 2;
+        limit = int'(t.t1);
+        if (int'(t.cap) - u - keep < limit) limit = int'(t.cap) - u - keep;
+        if (limit < nt) limit = nt;
+        t.run = RUN_DECIDED;
+        t.visits_start = CAP_W'(u);
+        t.s1_limit = 8'(limit);
+      end
+      default: begin
+        u = (scene == SCENE_NEAR_CAP) ? int'(t.cap) - nt - draw(0, 2) : draw(nt, int'(t.cap) - nt);
+        u = (u < nt) ? nt : u;
+        t.run = RUN_RESUME;
+        t.visits_start = CAP_W'(u);
+        t.resume_s1_cap_hit = 1'($urandom);
+      end
+    endcase
+
+    // Channel: a path of true points, couplings, and noise of the level's weight
+    for (int l = 0; l < nt; l++) begin
+      mod_e m;
+      m = top_of(t.alphabet[l]);
+      if ((kind == RUN_KIND_EXTENDED) && t.level_interferer[l]) begin
+        m = decision[t.level_index[l]];
+      end
+      point_mod[l] = m;
+      point_re[l] = draw(0, int'(mod_side(m)) - 1);
+      point_im[l] = draw(0, int'(mod_side(m)) - 1);
+      if (kind == RUN_KIND_RESUME) begin
+        t.path[l].re = AXIS_INDEX_W'(($urandom % 3 == 0) ? draw(0, int'(mod_side(m)) - 1) : point_re[l]);
+        t.path[l].im = AXIS_INDEX_W'(($urandom % 3 == 0) ? draw(0, int'(mod_side(m)) - 1) : point_im[l]);
+      end
+    end
+    for (int r = 0; r < NUM_RBAR; r++) begin
+      t.rbar[r].re = draw_signed(($urandom % 2 == 1) ? 4000 : 1200);
+      t.rbar[r].im = draw_signed(($urandom % 2 == 1) ? 4000 : 1200);
+    end
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      real w;
+      w = real'(draw(50, 3000)) / 128.0;
+      if ((scene == SCENE_STRONG) && t.level_interferer[l]) begin
+        w = w * 10.0;
+      end
+      level_factor(w, t.level_mod[l], t.weight[l], t.factor[l]);
+      if ($urandom % 8 == 0) begin
+        t.factor[l] = draw_factor();
+      end
+    end
+    if (scene == SCENE_STRONG) begin
+      for (int k = 0; k < ns; k++) begin
+        for (int j = ns; j < nt; j++) begin
+          int index;
+          index = rbar_index(2'(k), 2'(j));
+          t.rbar[index].re = clip16(longint'(t.rbar[index].re) * 316 / 100);
+          t.rbar[index].im = clip16(longint'(t.rbar[index].im) * 316 / 100);
+        end
+      end
+    end
+    for (int k = 0; k < MAX_LAYERS; k++) begin
+      longint acc_re;
+      longint acc_im;
+      real sigma;
+      if (k >= nt) begin
+        t.ybar[k].re = draw_signed(12000);
+        t.ybar[k].im = draw_signed(12000);
+        continue;
+      end
+      acc_re = coord(t.level_mod[k], point_mod[k], point_re[k]);
+      acc_im = coord(t.level_mod[k], point_mod[k], point_im[k]);
+      for (int j = k + 1; j < nt; j++) begin
+        cplx16_t r;
+        longint xr;
+        longint xi;
+        if (t.drop[j]) continue;
+        r = t.rbar[rbar_index(2'(k), 2'(j))];
+        xr = coord(t.level_mod[j], point_mod[j], point_re[j]);
+        xi = coord(t.level_mod[j], point_mod[j], point_im[j]);
+        acc_re += (longint'(r.re) * xr - longint'(r.im) * xi) / 1024;
+        acc_im += (longint'(r.re) * xi + longint'(r.im) * xr) / 1024;
+      end
+      sigma = 1024.0 / $sqrt(real'(t.weight[k] + 1) / 128.0);
+      acc_re += longint'(sigma * real'(draw(-1000, 1000)) / 1000.0);
+      acc_im += longint'(sigma * real'(draw(-1000, 1000)) / 1000.0);
+      t.ybar[k].re = clip16(acc_re);
+      t.ybar[k].im = clip16(acc_im);
+    end
+    t.lmax = 16'(($urandom % 2 == 1) ? draw(1, 65535) : draw(1, 2000));
+    return t;
+  endfunction
+
+  task automatic send_intf(input run_kind_e kind, input scene_e scene, input int ni,
+                           input logic [CAND_W-1:0] fixed_cand);
+    task_t t;
+    while (pending[next_tag]) begin
+      @(posedge clk);
+    end
+    t = make_intf(kind, scene, ni, fixed_cand, next_tag);
+    open_case[next_tag] = 1'b0;
+    intf_case[next_tag] = 1'b1;
+    kind_of[next_tag] = kind;
+    scene_of[next_tag] = scene;
+    next_tag++;
+    send(t);
+    task_t2[t.tag] = T2_W'(desired_budget(t));
+  endtask
 
   function automatic mix_e draw_mix();
     case ($urandom % 8)
@@ -299,7 +599,7 @@ module tb_engine;
     result_t r;
     logic [7:0] tag;
     tag = t.tag;
-    dsd_model_engine(t, r);
+    parks[tag] = tb_engine_model_run(t, r, expected_park[tag]) != 0;
     expected[tag] = r;
     sent[tag] = t;
     task_t2[tag] = T2_W'(stage2_budget(t));
@@ -331,6 +631,7 @@ module tb_engine;
       mix = use_fixed ? fixed : draw_mix();
       t = make_task(mix, next_tag);
       open_case[next_tag] = (mix == MIX_OPEN);
+      intf_case[next_tag] = 1'b0;
       next_tag++;
       if (($urandom % 100) < gap_percent) begin
         repeat (draw(1, 12)) @(posedge clk);
@@ -346,11 +647,52 @@ module tb_engine;
     end
     t = make_shape(shape, mod, next_tag);
     open_case[next_tag] = 1'b0;
+    intf_case[next_tag] = 1'b0;
     shape_of[next_tag] = shape;
     shaped[next_tag] = 1'b1;
     next_tag++;
     send(t);
   endtask
+
+  // Events of the interference cases
+  function automatic void count_intf_events(input task_t t, input result_t r);
+    int nt;
+    nt = int'(t.nt);
+    hits[$sformatf("intf_ni%0d", int'(t.nt - t.ns))]++;
+    if (t.drop != '0) hits["intf_drop"]++;
+    if ((kind_of[t.tag] == RUN_KIND_DECIDED) && (t.s1_limit == 8'(t.nt))) hits["intf_s1_nt"]++;
+    for (int l = int'(t.ns); l < nt; l++) begin
+      if (!t.drop[l] && (top_of(t.alphabet[l]) != t.level_mod[l])) hits["intf_decided_lower"]++;
+    end
+    case (kind_of[t.tag])
+      RUN_KIND_RESUME: begin
+        hits["intf_resume"]++;
+        if (r.s2_cap_hit) hits["intf_resume_s2_cap"]++;
+      end
+      RUN_KIND_RERUN: begin
+        hits["intf_rerun"]++;
+        if (int'(t.visits_start) + int'(t.nt) + 2 >= int'(t.cap)) hits["intf_rerun_near_cap"]++;
+      end
+      default: ;
+    endcase
+    if (scene_of[t.tag] == SCENE_STRONG) hits["intf_strong"]++;
+    if (scene_of[t.tag] == SCENE_QAM256) hits["intf_qam256_qpsk"]++;
+    if (r.visits == t.cap) hits["intf_visits_at_cap"]++;
+  endfunction
+
+  function automatic void count_park_events(input park_t p, input task_t t);
+    hits[$sformatf("park_ni%0d", int'(t.nt - t.ns))]++;
+    if (p.s1_cap_hit) hits["park_s1_cap_hit"]++;
+    for (int l = int'(t.ns); l < int'(t.nt); l++) begin
+      if (!t.drop[l]) begin
+        hits[$sformatf("ext_cand_%h", t.alphabet[l])]++;
+        if (p.vote[t.level_index[l]].modulation != t.level_mod[l]) begin
+          hits["park_vote_lower"]++;
+        end
+      end
+    end
+    if (t.drop != '0) hits["park_drop"]++;
+  endfunction
 
   // Result checks
   // Events the cases must reach
@@ -404,11 +746,20 @@ module tb_engine;
     end
     want = expected[tag];
     errors_before = errors;
-    count_events(want, sent[tag]);
+    if (parks[tag]) begin
+      $error("tb_engine: result for tag %0d, whose extended run must park", tag);
+      errors++;
+    end
+    if (intf_case[tag]) begin
+      count_intf_events(sent[tag], want);
+    end else begin
+      count_events(want, sent[tag]);
+    end
     pending[tag] = 1'b0;
     pending_count--;
     checked_count++;
-    if (got.slot != want.slot || got.nt != want.nt || got.level_mod != want.level_mod) begin
+    if (got.slot != want.slot || got.nt != want.nt || got.level_mod != want.level_mod
+        || got.ns != want.ns) begin
       $error("tb_engine: tag %0d slot/nt/mod mismatch", tag);
       errors++;
     end
@@ -449,6 +800,11 @@ module tb_engine;
     end
     if (errors != errors_before) begin
       $display("tb_engine: tag %0d task %h", tag, sent[tag]);
+      if (intf_case[tag]) begin
+        $display("tb_engine: tag %0d is %s in %s, nt %0d ns %0d drop %b alphabet %h u %0d cap %0d",
+                 tag, kind_of[tag].name(), scene_of[tag].name(), sent[tag].nt, sent[tag].ns,
+                 sent[tag].drop, sent[tag].alphabet, sent[tag].visits_start, sent[tag].cap);
+      end
     end
     if (errors > 20) begin
       $fatal(1, "tb_engine: too many errors");
@@ -461,8 +817,45 @@ module tb_engine;
     end
   end
 
+  // Park records of extended runs
+  task automatic compare_park(input park_t got);
+    park_t want;
+    logic [7:0] tag;
+    tag = got.tag;
+    if (!pending[tag] || !parks[tag]) begin
+      $error("tb_engine: park record for tag %0d that is not a pending extended run", tag);
+      errors++;
+      return;
+    end
+    want = expected_park[tag];
+    pending[tag] = 1'b0;
+    pending_count--;
+    checked_count++;
+    count_park_events(want, sent[tag]);
+    if (got != want) begin
+      $error("tb_engine: tag %0d park got %h want %h", tag, got, want);
+      $display("tb_engine: tag %0d task %h", tag, sent[tag]);
+      errors++;
+    end
+    if (got.visits > sent[tag].cap) begin
+      $error("tb_engine: tag %0d parked with %0d visits over its cap %0d", tag, got.visits,
+             sent[tag].cap);
+      errors++;
+    end
+    if (errors > 20) begin
+      $fatal(1, "tb_engine: too many errors");
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && !jp_flush && eng_cls_park_valid && cls_eng_park_ready) begin
+      compare_park(eng_cls_park);
+    end
+  end
+
   always @(posedge clk) begin
     llr_eng_ready <= ($urandom % 100) < ready_percent;
+    cls_eng_park_ready <= ($urandom % 100) < ready_percent;
   end
 
   // Throughput probes
@@ -505,10 +898,13 @@ module tb_engine;
         end
         // A skipped level costs up to two ranking passes
         overhead -= 2 * skipped;
+        if (intf_case[tag]) begin
+          overhead = 0;
+        end
         if (overhead > worst_overhead) begin
           worst_overhead = overhead;
         end
-        if (slots[id] > int'(d.re.cap) + 2 + 2 * skipped) begin
+        if (!intf_case[tag] && (slots[id] > int'(d.re.cap) + 2 + 2 * skipped)) begin
           $error("tb_engine: tag %0d took %0d issue slots at cap %0d", tag, slots[id], d.re.cap);
           errors++;
         end
@@ -612,6 +1008,8 @@ module tb_engine;
       pending[t]   = 1'b0;
       open_case[t] = 1'b0;
       shaped[t]    = 1'b0;
+      parks[t]     = 1'b0;
+      intf_case[t] = 1'b0;
     end
     jp_flush = 1'b0;
     disp_eng_valid = 1'b0;
@@ -673,6 +1071,45 @@ module tb_engine;
     end
     $display("tb_engine: flush rounds done, %0d checked", checked_count);
 
+    // Interference: extended runs over every candidate union, with one and two interferers
+    ready_percent = 100;
+    gap_percent   = 0;
+    for (int mask = 3; mask < 16; mask++) begin
+      if ($countones(mask) < 2) continue;
+      for (int ni = 1; ni <= NI_MAX; ni++) begin
+        for (int n = 0; n < 8; n++) begin
+          send_intf(RUN_KIND_EXTENDED, SCENE_RANDOM, ni, CAND_W'(mask));
+          drain(8000);
+        end
+      end
+    end
+    $display("tb_engine: candidate unions done, %0d checked", checked_count);
+
+    // Every run in every scene, one task at a time
+    for (int n = 0; n < 40; n++) begin
+      for (int k = 0; k <= int'(RUN_KIND_RESUME); k++) begin
+        for (int sc = 0; sc <= int'(SCENE_NEAR_CAP); sc++) begin
+          if ((sc == int'(SCENE_NEAR_CAP)) && (k < int'(RUN_KIND_RERUN))) continue;
+          send_intf(run_kind_e'(k), scene_e'(sc), draw(1, NI_MAX), '0);
+          drain(8000);
+        end
+      end
+    end
+    $display("tb_engine: interference runs done, %0d checked", checked_count);
+
+    // Interference and plain tasks back to back with stalls
+    ready_percent = 60;
+    gap_percent   = 5;
+    for (int n = 0; n < 800; n++) begin
+      if ($urandom % 3 == 0) begin
+        send_many(1, MIX_RANDOM, 1'b0);
+      end else begin
+        send_intf(run_kind_e'($urandom % 4), scene_e'($urandom % 5), draw(1, NI_MAX), '0);
+      end
+    end
+    drain(40000);
+    $display("tb_engine: mixed traffic done, %0d checked", checked_count);
+
     // Loaded runs for the throughput figure
     ready_percent = 100;
     gap_percent   = 0;
@@ -732,7 +1169,35 @@ module tb_engine;
           "exhausted_mod2_nt1",
           "exhausted_mod2_nt2",
           "exhausted_mod3_nt1",
-          "exhausted_mod3_nt2"
+          "exhausted_mod3_nt2",
+          "intf_ni1",
+          "intf_ni2",
+          "park_ni1",
+          "park_ni2",
+          "ext_cand_3",
+          "ext_cand_5",
+          "ext_cand_6",
+          "ext_cand_7",
+          "ext_cand_9",
+          "ext_cand_a",
+          "ext_cand_b",
+          "ext_cand_c",
+          "ext_cand_d",
+          "ext_cand_e",
+          "ext_cand_f",
+          "park_vote_lower",
+          "park_s1_cap_hit",
+          "park_drop",
+          "intf_drop",
+          "intf_s1_nt",
+          "intf_decided_lower",
+          "intf_resume",
+          "intf_resume_s2_cap",
+          "intf_rerun",
+          "intf_rerun_near_cap",
+          "intf_strong",
+          "intf_qam256_qpsk",
+          "intf_visits_at_cap"
       };
       foreach (needed[n]) begin
         if (!hits.exists(needed[n])) begin

@@ -247,6 +247,8 @@ votes           2×4×7   V_i(m), interferer i, modulation m
 decided         1       the decision has been taken
 decision        2×2     d_i per interferer
 walk            1       the walker still has to visit the window
+parked          1       a park record of the group has arrived
+first_gen       1       generation bit of the window's tags, from its park records
 =============== ======= =====================================================
 
 The park table holds one record per tag index, 128 entries of 48 bits in a
@@ -274,7 +276,11 @@ the bit, compares the record's votes with the decision (a voter agrees when
 every valid vote equals d_i), and pushes a re-run record, marked resume or
 re-run, into the re-run queue. The re-run queue is a 4-entry ``dsd_fifo``,
 and the walker waits while it is full. When the walk ends, the group's walk
-bit clears. The walker takes one window RE per cycle.
+bit clears. The walker takes one window RE per cycle. The walker takes a parked
+tag only when its generation matches the group's ``first_gen``. Without that,
+an RE 128 tags later can park at the index of a window RE that abstained and
+has already left the reorder buffer, and the walker would judge it against
+the wrong group's decision.
 
 A park record that reaches the classifier after its group's decision is
 judged at once: it is parked as usual and sets the group's walk bit

@@ -31,7 +31,7 @@ UNITS = {
             "rtl/dsd_qr_solve.sv", "rtl/dsd_qr_update.sv", "rtl/dsd_qr_dot2.sv"], "qr"),
     "engine": (["rtl/dsd_engine.sv", "rtl/dsd_node_metric.sv", "rtl/dsd_node_entry.sv", "rtl/dsd_s1_engine.sv",
                 "rtl/dsd_s2_engine.sv"], "engine"),
-    "dispatch": (["rtl/dsd_dispatch.sv"], "dispatch"),
+    "dispatch": (["rtl/dsd_dispatch.sv", "rtl/dsd_dispatch_wait.sv"], "dispatch"),
     "llr": (["rtl/dsd_llr.sv"], "llr"),
     "health": (["rtl/dsd_health.sv"], "health"),
     "classifier": (["rtl/dsd_classifier.sv", "rtl/dsd_classifier_walk.sv"], "classifier"),

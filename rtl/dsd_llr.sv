@@ -4,7 +4,9 @@
 // arbiter that takes one record per cycle. Three pipeline stages follow: the
 // chosen record is registered, every magnitude is multiplied by the job's LLR
 // scale and rounded, and the products are cut to 7 bits and signed by the
-// stage-1 label. Erasures pass through the same stages and leave as zeros.
+// stage-1 label. Only levels below the result's ns carry bytes, so the
+// interferer levels of an interference job stay zero. Erasures pass through
+// the same stages and leave as zeros.
 // The health counters get the statistics of every engine result taken and the
 // saturation count of every RE that leaves, each one cycle after its handshake.
 module dsd_llr
@@ -50,6 +52,7 @@ module dsd_llr
     tag_t tag;
     logic [SLOT_W-1:0] slot;
     logic [2:0] nt;
+    logic [2:0] ns;
     mod_e [MAX_LAYERS-1:0] level_mod;
     logic [MAX_LAYERS-1:0][BITS_MAX-1:0] label;
     logic [MAX_LAYERS-1:0][BITS_MAX-1:0][DELTA_W-1:0] delta;
@@ -174,6 +177,7 @@ module dsd_llr
         pick.tag       = pick.tag | eng_llr_result[i].tag;
         pick.slot      = pick.slot | eng_llr_result[i].slot;
         pick.nt        = pick.nt | eng_llr_result[i].nt;
+        pick.ns        = pick.ns | eng_llr_result[i].ns;
         pick.level_mod = pick.level_mod | eng_llr_result[i].level_mod;
         pick.label     = pick.label | eng_llr_result[i].label;
         pick.delta     = pick.delta | eng_llr_result[i].delta;
@@ -231,7 +235,7 @@ module dsd_llr
     for (int k = 0; k < MAX_LAYERS; k++) begin
       for (int q = 0; q < BITS_MAX; q++) begin
         product_p0.in_use[k][q] = !pick_p0.erase && ($unsigned(3'(k)) < pick_p0.nt) &&
-            ($unsigned(4'(q)) < mod_bits(pick_p0.level_mod[k]));
+            ($unsigned(3'(k)) < pick_p0.ns) && ($unsigned(4'(q)) < mod_bits(pick_p0.level_mod[k]));
         product_p0.rounded[k][q] =
             PRODUCT_W'(pick_p0.delta[k][q]) * PRODUCT_W'(scale_p0) + ROUND_HALF;
       end

@@ -1,7 +1,8 @@
 // Output packer
 //
 // Each released RE is first compacted to its 2 to 32 LLRs, layer after layer,
-// and held in an input stage. Up to 16 of its bytes per cycle are appended to a
+// and held in an input stage. Only layers below the record's ns are sent, so an
+// interference job leaves out its interferers. Up to 16 of its bytes per cycle are appended to a
 // 32-byte queue, and a 16-byte beat leaves the queue whenever it is full
 // enough. At the end of a packet (the last RE of a job or a close record) the
 // queue stops taking bytes until its tail has left with tlast, so the counts
@@ -13,7 +14,10 @@ module dsd_packer
     input  logic                       rst_n,
     input  logic                       rob_pack_valid,
     output logic                       pack_rob_ready,
+    // Only ns counts layers here, nt takes no part
+    /* verilator lint_off UNUSEDSIGNAL */
     input  release_t                   rob_pack_release,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                       m_axis_llr_tvalid,
     input  logic                       m_axis_llr_tready,
     output logic      [    AXIS_W-1:0] m_axis_llr_tdata,
@@ -116,7 +120,7 @@ module dsd_packer
 
   for (genvar layer = 0; layer < MAX_LAYERS; layer++) begin : g_layer
     localparam logic [2:0] LAYER_INDEX = 3'(layer);
-    assign layer_pairs[layer] = (LAYER_INDEX < rob_pack_release.nt) ?
+    assign layer_pairs[layer] = (LAYER_INDEX < rob_pack_release.ns) ?
                                 3'(rob_pack_release.layer_mod[layer]) + 3'd1 : '0;
     assign layer_start[layer+1] = layer_start[layer] + PAIR_INDEX_W'(layer_pairs[layer]);
   end

@@ -248,6 +248,7 @@ module dsd_rob
       release_p1.last = meta_p1.last;
       release_p1.erase = erase_p1;
       release_p1.nt = meta_p1.nt;
+      release_p1.ns = meta_p1.ns;
       release_p1.layer_mod = meta_p1.layer_mod;
       if (!erase_p1) begin
         for (int level = 0; level < MAX_LAYERS; level++) begin

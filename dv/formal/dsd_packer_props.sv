@@ -92,13 +92,15 @@ module dsd_packer_props
 
   // Environment
   // The reorder buffer holds a record until it is taken, sends one to four
-  // layers per RE, and sends a close record with every other field zero.
+  // layers per RE with one to nt of them desired, and sends a close record
+  // with every other field zero.
   always @(*) begin
     release_t bare;
     bare = rob_pack_release;
     bare.close = 1'b0;
     if (rob_pack_valid && !rob_pack_release.close) begin
       assume (rob_pack_release.nt >= 3'd1 && rob_pack_release.nt <= 3'(MAX_LAYERS));
+      assume (rob_pack_release.ns >= 3'd1 && rob_pack_release.ns <= rob_pack_release.nt);
     end
     if (rob_pack_valid && rob_pack_release.close) begin
       assume (bare == '0);
@@ -113,8 +115,8 @@ module dsd_packer_props
   end
 
   // Reference compaction
-  // Layer l carries 2, 4, 6 or 8 LLRs by its modulation, and the layers of an
-  // RE follow each other without gaps.
+  // Layer l below ns carries 2, 4, 6 or 8 LLRs by its modulation, and the
+  // layers of an RE follow each other without gaps.
   always @(*) begin
     int position;
     int width;
@@ -122,7 +124,7 @@ module dsd_packer_props
     offset_byte = '0;
     position    = 0;
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-      if (3'(layer) < rob_pack_release.nt) begin
+      if (3'(layer) < rob_pack_release.ns) begin
         width = 2 * (int'(rob_pack_release.layer_mod[layer]) + 1);
         for (int index = 0; index < BITS_MAX; index++) begin
           if (index < width && 5'(position + index) == watch_offset) begin

@@ -68,7 +68,7 @@ module dsd_packer_props_sva
     position = 0;
     width    = 0;
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
-      if (3'(layer) < rob_pack_release.nt) begin
+      if (3'(layer) < rob_pack_release.ns) begin
         width = 2 * (int'(rob_pack_release.layer_mod[layer]) + 1);
         for (int index = 0; index < BITS_MAX; index++) begin
           if (index < width && !rob_pack_release.erase) begin

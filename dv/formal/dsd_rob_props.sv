@@ -226,6 +226,7 @@ module dsd_rob_props
           assert (rob_pack_release.slot == watch_meta_q.slot);
           assert (rob_pack_release.last == watch_meta_q.last);
           assert (rob_pack_release.nt == watch_meta_q.nt);
+          assert (rob_pack_release.ns == watch_meta_q.ns);
           assert (rob_pack_release.layer_mod == watch_meta_q.layer_mod);
         end
 
@@ -410,6 +411,7 @@ module dsd_rob_props
           assert (watch_record.slot == watch_meta_q.slot);
           assert (watch_record.last == watch_meta_q.last);
           assert (watch_record.nt == watch_meta_q.nt);
+          assert (watch_record.ns == watch_meta_q.ns);
           assert (watch_record.layer_mod == watch_meta_q.layer_mod);
           assert (!watch_record.close);
           if (!flush_hit_q) begin

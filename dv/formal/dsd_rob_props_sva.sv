@@ -174,6 +174,7 @@ module dsd_rob_props_sva
   assert property (@(posedge clk) disable iff (!rst_n)
       watch_pop |-> rob_pack_release.slot == watch_meta_q.slot
       && rob_pack_release.last == watch_meta_q.last && rob_pack_release.nt == watch_meta_q.nt
+      && rob_pack_release.ns == watch_meta_q.ns
       && rob_pack_release.layer_mod == watch_meta_q.layer_mod)
   else $error("dsd_rob: release out of allocation order");
 

@@ -26,6 +26,7 @@ module dsd_llr_checker
     logic erase;
     tag_t tag;
     logic [2:0] nt;
+    logic [2:0] ns;
     mod_e [MAX_LAYERS-1:0] level_mod;
     logic [MAX_LAYERS-1:0][BITS_MAX-1:0] label;
   } taken_t;
@@ -124,6 +125,7 @@ module dsd_llr_checker
       if (engine_handshake[i]) begin
         taken.tag       = eng_llr_result[i].tag;
         taken.nt        = eng_llr_result[i].nt;
+        taken.ns        = eng_llr_result[i].ns;
         taken.level_mod = eng_llr_result[i].level_mod;
         taken.label     = eng_llr_result[i].label;
       end
@@ -157,7 +159,7 @@ module dsd_llr_checker
           for (int k = 0; k < MAX_LAYERS; k++) begin
             for (int q = 0; q < BITS_MAX; q++) begin
               llr_byte = llr_rob_result.llr[k][q];
-              in_use = !expected.erase && (k < int'(expected.nt)) &&
+              in_use = !expected.erase && (k < int'(expected.nt)) && (k < int'(expected.ns)) &&
                   (q < int'(mod_bits(expected.level_mod[k])));
               if (!in_use) begin
                 assert (llr_byte == '0)

@@ -121,7 +121,7 @@ module dsd_rob_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       release_pop |-> rob_pack_release.slot == head_meta.slot
       && rob_pack_release.last == head_meta.last && rob_pack_release.nt == head_meta.nt
-      && rob_pack_release.layer_mod == head_meta.layer_mod)
+      && rob_pack_release.ns == head_meta.ns && rob_pack_release.layer_mod == head_meta.layer_mod)
   else $error("dsd_rob: release record does not carry the metadata of the next tag");
 
   assert_release_after_result :

@@ -57,18 +57,20 @@ module tb_llr;
   int                  erase_percent;
   int                  rob_ready_percent;
   int                  garbage_percent;
+  int                  interference_percent;
+  int                  interference_results;
   bit                  sources_on;
 
   // Expected outputs by tag, with their saturation counts
-  llr_out_t            expected_out        [     tag_t];
-  int                  expected_saturations[     tag_t];
-  int                  saturations_due     [         $];
+  llr_out_t            expected_out         [     tag_t];
+  int                  expected_saturations [     tag_t];
+  int                  saturations_due      [         $];
   logic          [7:0] tag_counter;
   int                  results_taken;
   int                  erasures_taken;
   int                  outputs_seen;
   int                  saturations_total;
-  int                  skips               [REQUESTERS];
+  int                  skips                [REQUESTERS];
 
   // Health events owed for the cycle after each handshake
   bit                  result_event_due;
@@ -132,10 +134,15 @@ module tb_llr;
         result[i+b] = word[b];
       end
     end
-    garbage     = (random_range(99) < garbage_percent);
-    result.tag  = next_tag();
+    garbage = (random_range(99) < garbage_percent);
+    result.tag = next_tag();
     result.slot = SLOT_W'(random_range(NUM_SLOTS - 1));
-    result.nt   = 3'(random_range(MAX_LAYERS, 1));
+    result.nt = 3'(random_range(MAX_LAYERS, 1));
+    // Interference results send the desired levels below ns only; the levels
+    // above keep their magnitudes here, which must not leak
+    result.ns = (random_range(99) < interference_percent) ? 3'(random_range(int'(result.nt), 1)) :
+        result.nt;
+    interference_results += int'(result.ns < result.nt);
     for (int k = 0; k < MAX_LAYERS; k++) begin
       for (int q = 0; q < BITS_MAX; q++) begin
         if (garbage || (k < int'(result.nt) && q < int'(mod_bits(result.level_mod[k])))) begin
@@ -172,7 +179,7 @@ module tb_llr;
                                            input logic [LLR_SCALE_W-1:0] scale);
     int     total = 0;
     longint scaled;
-    for (int k = 0; k < int'(result.nt) && k < MAX_LAYERS; k++) begin
+    for (int k = 0; k < int'(result.ns) && k < MAX_LAYERS; k++) begin
       for (int q = 0; q < int'(mod_bits(result.level_mod[k])); q++) begin
         scaled = (longint'(result.delta[k][q]) * longint'(scale) + 512) >>> 10;
         if (scaled > longint'(LLR_MAG_MAX)) begin
@@ -402,23 +409,25 @@ module tb_llr;
     if (!dsd_model_layout_ok()) begin
       $fatal(1, "tb_llr: model records do not match dsd_pkg");
     end
-    errors            = 0;
-    cycle             = 0;
-    tag_counter       = 8'(random_bits());
-    results_taken     = 0;
-    erasures_taken    = 0;
-    outputs_seen      = 0;
-    saturations_total = 0;
-    out_waiting       = 1'b0;
-    result_event_due  = 1'b0;
-    result_events     = 0;
-    flush_request     = 1'b0;
-    flushes_done      = 0;
-    sources_on        = 1'b0;
-    engine_percent    = 50;
-    erase_percent     = 20;
-    rob_ready_percent = 50;
-    garbage_percent   = 0;
+    errors               = 0;
+    cycle                = 0;
+    tag_counter          = 8'(random_bits());
+    results_taken        = 0;
+    erasures_taken       = 0;
+    outputs_seen         = 0;
+    saturations_total    = 0;
+    out_waiting          = 1'b0;
+    result_event_due     = 1'b0;
+    result_events        = 0;
+    flush_request        = 1'b0;
+    flushes_done         = 0;
+    sources_on           = 1'b0;
+    engine_percent       = 50;
+    erase_percent        = 20;
+    rob_ready_percent    = 50;
+    garbage_percent      = 0;
+    interference_percent = 0;
+    interference_results = 0;
     for (int i = 0; i < REQUESTERS; i++) begin
       skips[i] = 0;
     end
@@ -446,10 +455,11 @@ module tb_llr;
     // Random traffic and backpressure, with flushes
     for (int round = 0; round < 8; round++) begin
       new_config();
-      engine_percent    = random_range(100, 5);
-      erase_percent     = random_range(60, 0);
-      rob_ready_percent = random_range(100, 10);
-      garbage_percent   = random_range(1) * 50;
+      engine_percent       = random_range(100, 5);
+      erase_percent        = random_range(60, 0);
+      rob_ready_percent    = random_range(100, 10);
+      garbage_percent      = random_range(1) * 50;
+      interference_percent = (round % 2 == 1) ? 60 : 0;
       run(1500, 1'b1);
       drain(5000);
     end
@@ -500,11 +510,12 @@ module tb_llr;
 
     $display("tb_llr: %0d results, %0d erasures, %0d outputs, %0d saturations, %0d flushes",
              results_taken, erasures_taken, outputs_seen, saturations_total, flushes_done);
+    $display("tb_llr: %0d results with ns below nt", interference_results);
     if (result_events != results_taken) begin
       fail($sformatf("%0d result events for %0d results taken", result_events, results_taken));
     end
-    if (saturations_total == 0 || flushes_done < 2) begin
-      fail("saturation or flush never exercised");
+    if (saturations_total == 0 || flushes_done < 2 || interference_results == 0) begin
+      fail("saturation, flush or a result with ns below nt never exercised");
     end
     if (errors == 0) begin
       $display("TEST PASSED");

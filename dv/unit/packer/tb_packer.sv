@@ -45,11 +45,11 @@ module tb_packer;
   } beat_t;
 
   // Records to send, reference byte stream and expected output
-  release_t               to_send         [$];
-  beat_t                  expected_beats  [$];
-  out_done_t              expected_done   [$];
-  logic      [       7:0] open_bytes      [$];
-  bit                     open_user       [$];
+  release_t               to_send              [$];
+  beat_t                  expected_beats       [$];
+  out_done_t              expected_done        [$];
+  logic      [       7:0] open_bytes           [$];
+  bit                     open_user            [$];
   bit                     packet_has_beat;
   int                     packet_res;
   int                     packet_erased;
@@ -63,7 +63,7 @@ module tb_packer;
   int                     stall_cycles;
   bit                     allow_stalls;
   bit                     send_taken;
-  int                     done_wait       [$];
+  int                     done_wait            [$];
 
   // Statistics
   int                     beats_out;
@@ -75,6 +75,8 @@ module tb_packer;
   int                     res_in;
   int                     erased_in;
   int                     partial_beats;
+  int                     interference_res;
+  int                     interference_percent;
 
   initial begin
     clk = 1'b0;
@@ -94,6 +96,11 @@ module tb_packer;
     record.last = last;
     record.erase = erase;
     record.nt = 3'(nt);
+    record.ns = 3'(nt);
+    // An interference RE sends its desired layers below ns only
+    if (nt > 1 && $urandom_range(1, 100) <= interference_percent) begin
+      record.ns = 3'($urandom_range(1, nt - 1));
+    end
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
       record.layer_mod[layer] = (mod_code < 0) ? mod_e'($urandom_range(0, 3)) : mod_e'(mod_code);
       for (int index = 0; index < BITS_MAX; index++) begin
@@ -156,7 +163,7 @@ module tb_packer;
       end
       return;
     end
-    for (int layer = 0; layer < int'(record.nt); layer++) begin
+    for (int layer = 0; layer < int'(record.ns); layer++) begin
       for (int index = 0; index < 2 * (int'(record.layer_mod[layer]) + 1); index++) begin
         open_bytes.push_back(record.erase ? 8'h00 : record.llr[layer][index]);
         open_user.push_back(record.erase);
@@ -165,6 +172,7 @@ module tb_packer;
     packet_res++;
     packet_erased += int'(record.erase);
     packet_slot = record.slot;
+    interference_res += int'(record.ns < record.nt);
     res_in++;
     erased_in += int'(record.erase);
     if (record.last) begin
@@ -358,6 +366,25 @@ module tb_packer;
     end
   endtask
 
+  // Every split of the layers into desired ones and interferers, with every
+  // modulation mix of the desired layers
+  task automatic every_interference_layout();
+    for (int nt = 2; nt <= MAX_LAYERS; nt++) begin
+      for (int ns = 1; ns < nt; ns++) begin
+        for (int mix = 0; mix < (1 << (2 * ns)); mix++) begin
+          release_t record;
+          record =
+              make_re(nt, -1, $urandom_range(0, 7) == 0, mix == (1 << (2 * ns)) - 1, SLOT_W'(ns));
+          record.ns = 3'(ns);
+          for (int layer = 0; layer < ns; layer++) begin
+            record.layer_mod[layer] = mod_e'(mix >> (2 * layer));
+          end
+          to_send.push_back(record);
+        end
+      end
+    end
+  endtask
+
   // Rate with the sink always ready: one beat per cycle out, unless the
   // input limit of 16 LLRs per cycle and RE is the tighter one
   task automatic rate(input int nt, input int res);
@@ -418,6 +445,8 @@ module tb_packer;
     res_in = 0;
     erased_in = 0;
     partial_beats = 0;
+    interference_res = 0;
+    interference_percent = 0;
     packet_has_beat = 1'b0;
     packet_res = 0;
     packet_erased = 0;
@@ -439,13 +468,17 @@ module tb_packer;
     run_until_drained();
     every_layout();
     run_until_drained();
+    every_interference_layout();
+    run_until_drained();
 
     for (int round = 0; round < 12; round++) begin
       valid_percent = $urandom_range(20, 100);
       ready_percent = $urandom_range(20, 100);
+      interference_percent = (round % 2 == 1) ? 50 : 0;
       random_packets(20, (round % 3 == 0) ? 200 : 12);
       run_until_drained();
     end
+    interference_percent = 0;
 
     rate(4, 64);
     rate(2, 64);
@@ -466,7 +499,11 @@ module tb_packer;
              res_in, erased_in, beats_out, packets, partial_beats);
     $display("tb_packer: %0d aborted packets, closes with LLRs held %0d, after beats %0d,",
              aborted_packets, held_closes, empty_closes);
-    $display("tb_packer: closes with nothing %0d", silent_closes);
+    $display("tb_packer: closes with nothing %0d, %0d REs with ns below nt", silent_closes,
+             interference_res);
+    if (interference_res == 0) begin
+      fail("no RE with ns below nt");
+    end
     if (errors != 0) begin
       $fatal(1, "tb_packer: %0d errors", errors);
     end

@@ -49,11 +49,11 @@ module tb_rob;
   int        next_tag;
   int        head_tag;
   int        outstanding;
-  int        pending        [   $];
-  rob_meta_t meta_of        [TAGS];
-  bit        result_sent    [TAGS];
-  bit        result_erase   [TAGS];
-  lanes_t    result_llr     [TAGS];
+  int        pending               [   $];
+  rob_meta_t meta_of               [TAGS];
+  bit        result_sent           [TAGS];
+  bit        result_erase          [TAGS];
+  lanes_t    result_llr            [TAGS];
   bit        in_flush;
   bit        flush_seen;
   bit        keep_valid;
@@ -83,6 +83,7 @@ module tb_rob;
   int        flush_erasures;
   int        closes;
   int        full_cycles;
+  int        interference_releases;
 
   initial begin
     clk = 1'b0;
@@ -100,15 +101,21 @@ module tb_rob;
     meta.slot = SLOT_W'($urandom);
     meta.last = ($urandom_range(0, 9) == 0);
     meta.nt   = 3'($urandom_range(1, MAX_LAYERS));
+    meta.ns   = meta.nt;
+    if (meta.nt > 1 && $urandom_range(0, 2) == 0) begin
+      meta.ns = 3'($urandom_range(1, int'(meta.nt) - 1));
+    end
     for (int layer = 0; layer < MAX_LAYERS; layer++) begin
       order[layer] = layer;
       meta.layer_mod[layer] = mod_e'($urandom_range(0, 3));
     end
-    // Random permutation of the layers in use; unused levels get junk
+    // Random permutation of the layers in use; unused levels get junk. With
+    // interferers the desired layers stay on levels 0 to ns - 1.
     for (int layer = int'(meta.nt) - 1; layer > 0; layer--) begin
       int pick;
       int swap;
-      pick = $urandom_range(0, layer);
+      pick = (layer < int'(meta.ns)) ? $urandom_range(0, layer) :
+          $urandom_range(int'(meta.ns), layer);
       swap = order[layer];
       order[layer] = order[pick];
       order[pick] = swap;
@@ -138,6 +145,7 @@ module tb_rob;
     record.slot = meta.slot;
     record.last = meta.last;
     record.nt = meta.nt;
+    record.ns = meta.ns;
     record.layer_mod = meta.layer_mod;
     record.erase = erase;
     if (!erase) begin
@@ -311,8 +319,8 @@ module tb_rob;
       expected = expected_release(head_tag, result_erase[head_tag]);
     end
     if (actual.slot != expected.slot || actual.last != expected.last ||
-        actual.nt != expected.nt || actual.layer_mod != expected.layer_mod ||
-        actual.erase != expected.erase) begin
+        actual.nt != expected.nt || actual.ns != expected.ns ||
+        actual.layer_mod != expected.layer_mod || actual.erase != expected.erase) begin
       fail($sformatf("tag %0h metadata %p, expected %p", head_tag, actual, expected));
     end
     for (int layer = 0; layer < int'(expected.nt); layer++) begin
@@ -328,6 +336,9 @@ module tb_rob;
     end
     if (actual.erase) begin
       erasures++;
+    end
+    if (actual.ns < actual.nt) begin
+      interference_releases++;
     end
     releases++;
     outstanding--;
@@ -512,6 +523,7 @@ module tb_rob;
     flush_erasures = 0;
     closes = 0;
     full_cycles = 0;
+    interference_releases = 0;
     stall_cycles = 0;
     result_tag = 0;
     result_is_live = 1'b0;
@@ -549,8 +561,11 @@ module tb_rob;
 
     $display("tb_rob: %0d allocations, %0d releases, %0d erased (%0d by flush), %0d closes,",
              allocations, releases, erasures, flush_erasures, closes);
-    $display("tb_rob: %0d stale results, %0d cycles full, %0d errors", stale_sent, full_cycles,
-             errors);
+    $display("tb_rob: %0d stale results, %0d cycles full, %0d with ns below nt, %0d errors",
+             stale_sent, full_cycles, interference_releases, errors);
+    if (interference_releases == 0) begin
+      fail("no release with ns below nt");
+    end
     if (errors != 0) begin
       $fatal(1, "tb_rob: %0d errors", errors);
     end

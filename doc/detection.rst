@@ -258,9 +258,7 @@ flag set.
 Interference mode
 -----------------
 
-Interference mode is not built yet, and descriptors with NI > 0 are rejected.
-The rules it will follow are fixed here so that the model can be written
-ahead of it. They follow the thesis "Low-Complexity Soft-Output Sphere
+Interference mode follows the thesis "Low-Complexity Soft-Output Sphere
 Decoding with Modified Repeated Tree Search Strategy" (sections 4.1.1 and
 4.1.2), and anything not stated here is as in plain mode.
 

@@ -218,14 +218,14 @@ Word Bits       Field          Meaning and check
 ==== ========== ============== ===================================================================
 
 Other bits of words 0 to 11 are reserved and ignored. A descriptor that fails
-any check in the table is rejected with FIELD_ERROR. A descriptor with NI
-greater than 0 is also rejected with FIELD_ERROR while the classifier is not
-built. The stage-2 cap is T2 = Σ b_i (NT + 1 - i) over the counter levels (i = 1
-to NT, or only the desired levels i = NI + 1 to NT when NI > 0), and the node
-budget of every RE is T1 + T2. In interference mode NT is at least 2, because NS
-is at least 1. MOD entries of interferer layers and ORDER are not checked
-there. The budget check keeps room for a voting RE's two first descents (see
-the detection chapter, "Interference mode").
+any check in the table is rejected with FIELD_ERROR, and one with NI greater
+than 0 that passes them runs in interference mode. The stage-2 cap is
+T2 = Σ b_i (NT + 1 - i) over the counter levels (i = 1 to NT, or only the
+desired levels i = NI + 1 to NT when NI > 0), and the node budget of every RE
+is T1 + T2. In interference mode NT is at least 2, because NS is at least 1.
+MOD entries of interferer layers and ORDER are not checked there. The budget
+check keeps room for a voting RE's two first descents (see the detection
+chapter, "Interference mode").
 
 Status record
 -------------
@@ -449,8 +449,8 @@ Offset           Name                 Counts
 0x178, 0x17C     reserved             Read as zero.
 ================ ==================== =================================================
 
-VOTES, RERUNS, RESUMES and DROPPED_LEVELS belong to interference mode. They
-exist as registers but read 0 until that mode is built.
+VOTES, RERUNS, RESUMES and DROPPED_LEVELS belong to interference mode, and
+jobs with NI = 0 never change them.
 
 Engine results and their flags, prunes and visits (the fields of the detection
 chapter's engine result) count when the LLR unit takes the result from an
@@ -484,6 +484,9 @@ flushes counts in both.
 
 Every event reaches its counter two cycles after its handshake, so a read
 whose address is accepted two or more cycles after the handshake includes it.
+Votes, re-runs and resumes take one cycle more: they reach their counters
+three cycles after the classifier adds the vote or the dispatcher hands the
+task to an engine.
 The clear takes effect with the write of COUNTER_CTRL, in the cycle in which
 the later of its address and data is accepted. Every event whose handshake
 comes in that cycle or earlier is cleared or dropped, and every event after it

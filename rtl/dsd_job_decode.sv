@@ -9,7 +9,6 @@ module dsd_job_decode
     output job_cfg_t cfg
 );
 
-  localparam int NI_MAX = 2;
   localparam int PRB_SUM_W = PRB_W + 1;
   localparam int SYM_SUM_W = SYM_W + 1;
   localparam logic [PRB_SUM_W-1:0] PRB_LIMIT = PRB_SUM_W'(MAX_PRBS);
@@ -21,10 +20,11 @@ module dsd_job_decode
 
   logic                       interference;
   logic                       layers_ok;
-  logic                       cand_ok;
+  logic [    NI_MAX-1:0]      cand_ok;
   logic                       symbols_ok;
   logic                       prbs_ok;
   logic                       t1_ok;
+  logic                       budget_ok;
   logic                       b_ok;
   logic                       output_ok;
   logic                       vote_ok;
@@ -33,13 +33,22 @@ module dsd_job_decode
   logic [MAX_LAYERS-1:0]      level_used;
   logic [MAX_LAYERS-1:0][2:0] level_weight;
   logic [      T2_W-1:0]      t2;
+  logic [     CAP_W-1:0]      cap;
 
   // Layer counts
   assign interference = desc.ni != 2'd0;
   assign layers_ok = desc.nt >= 3'd1 && desc.nt <= NT_LIMIT && desc.ns >= 3'd1 &&
                      desc.ns <= desc.nt && desc.ni <= NI_LIMIT &&
                      desc.ns + 3'(desc.ni) == desc.nt;
-  assign cand_ok = (desc.ni < 2'd1 || desc.cand[0] != '0) && (desc.ni < 2'd2 || desc.cand[1] != '0);
+
+  // Each interferer in use needs at least two candidate modulations
+  for (genvar interferer = 0; interferer < NI_MAX; interferer++) begin : g_cand
+    localparam logic [1:0] INTERFERER_INDEX = 2'(interferer);
+    logic [CAND_W-1:0] cand;
+
+    assign cand = desc.cand[interferer];
+    assign cand_ok[interferer] = desc.ni <= INTERFERER_INDEX || !$onehot0(cand);
+  end
 
   // Symbols and PRBs
   assign sym_end = SYM_SUM_W'(desc.sym_first) + SYM_SUM_W'(desc.sym_count);
@@ -49,14 +58,15 @@ module dsd_job_decode
   assign prbs_ok = PRB_SUM_W'(desc.prb_first) < PRB_LIMIT && desc.prb_count != '0 &&
                    prb_end <= PRB_LIMIT;
 
-  // Search budgets; level i (root first) weighs NT + 1 - i
+  // Search budgets. Level i (root first) weighs NT + 1 - i, and with
+  // interferers only the desired levels i = NI + 1 to NT are counter levels.
   assign t1_ok = desc.t1 >= T1_W'(desc.nt);
 
   always_comb begin
     b_ok = 1'b1;
     t2   = '0;
     for (int level = 0; level < MAX_LAYERS; level++) begin
-      level_used[level]   = level[2:0] < desc.nt;
+      level_used[level]   = level[2:0] < desc.nt && level[2:0] >= 3'(desc.ni);
       level_weight[level] = desc.nt - level[2:0];
       if (level_used[level]) begin
         if (desc.b[level] == '0 || desc.b[level] > B_LIMIT) begin
@@ -67,22 +77,26 @@ module dsd_job_decode
     end
   end
 
+  // A voting RE needs room for two first descents
+  assign cap = CAP_W'(desc.t1) + CAP_W'(t2);
+  assign budget_ok = !interference || cap >= CAP_W'({desc.nt, 1'b0});
+
   // Output and classification settings
   assign output_ok = desc.llr_scale != '0 && desc.lmax != '0;
   assign vote_ok = !interference || (desc.vote_n != '0 && desc.vote_n <= VOTE_N_LIMIT &&
                                      desc.group_prbs != '0 &&
                                      PRB_SUM_W'(desc.group_prbs) <= PRB_LIMIT);
 
-  // Interference mode is rejected until the classifier is built
+  // Decoded record
   always_comb begin
     cfg = '0;
-    cfg.reject         = !(layers_ok && cand_ok && symbols_ok && prbs_ok && t1_ok && b_ok &&
-                           output_ok && vote_ok && !interference);
+    cfg.reject = !(layers_ok && (&cand_ok) && symbols_ok && prbs_ok && t1_ok && budget_ok &&
+                   b_ok && output_ok && vote_ok);
     cfg.seq = desc.seq;
     cfg.nt = desc.nt;
     cfg.ns = desc.ns;
     cfg.ni = desc.ni;
-    cfg.order_modified = desc.order_modified;
+    cfg.order_modified = desc.order_modified || interference;
     cfg.mod = desc.mod;
     cfg.cand = desc.cand;
     cfg.sym_first = desc.sym_first;
@@ -92,7 +106,7 @@ module dsd_job_decode
     cfg.t1 = desc.t1;
     cfg.b = desc.b;
     cfg.t2 = t2;
-    cfg.cap = CAP_W'(desc.t1) + CAP_W'(t2);
+    cfg.cap = cap;
     cfg.lmax = desc.lmax;
     cfg.llr_scale = desc.llr_scale;
     cfg.vote_n = desc.vote_n[VOTE_N_W-1:0];

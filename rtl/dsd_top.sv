@@ -159,6 +159,18 @@ module dsd_top
   logic                     pack_rob_ready;
   release_t                 rob_pack_release;
 
+  // Classification records
+  logic [NUM_ENGINES-1:0]   eng_cls_park_valid;
+  logic [NUM_ENGINES-1:0]   cls_eng_park_ready;
+  park_t [NUM_ENGINES-1:0]  eng_cls_park;
+  logic                     disp_cls_intake_valid;
+  cls_intake_t              disp_cls_intake;
+  logic                     cls_disp_decision_valid;
+  cls_decision_t            cls_disp_decision;
+  logic                     cls_disp_rerun_valid;
+  logic                     disp_cls_rerun_ready;
+  rerun_t                   cls_disp_rerun;
+
   // Idle reports for the end of an abort
   logic                     inbuf_idle;
   logic                     qr_idle;
@@ -166,6 +178,7 @@ module dsd_top
   logic                     disp_idle;
   logic [NUM_ENGINES-1:0]   eng_idle;
   logic                     llr_idle;
+  logic                     cls_idle;
   logic                     rob_idle;
   logic                     pack_idle;
 
@@ -183,9 +196,14 @@ module dsd_top
   status_e                  jp_health_job_code;
   logic                     jp_health_write_error;
   logic                     jp_health_fetch_error;
+  logic [NI_MAX-1:0][3:0]   cls_health_votes;
+  logic                     disp_health_rerun;
+  logic                     disp_health_resume;
+  logic [1:0]               qr_health_dropped_levels;
+  logic [1:0]               qr_health_dropped_taken;
 
   assign units_jp_idle = inbuf_idle & qr_idle & rot_idle & disp_idle & (&eng_idle) &
-                         llr_idle & rob_idle & pack_idle;
+                         llr_idle & cls_idle & rob_idle & pack_idle;
 
   dsd_reset_sync u_reset_sync (
     .clk       (clk),
@@ -339,6 +357,7 @@ module dsd_top
     .qr_rot_valid    (qr_rot_valid),
     .rot_qr_ready    (rot_qr_ready),
     .qr_rot_group    (qr_rot_group),
+    .qr_health_dropped_levels(qr_health_dropped_levels),
     .qr_idle         (qr_idle)
   );
 
@@ -379,6 +398,15 @@ module dsd_top
     .disp_llr_erase_valid(disp_llr_erase_valid),
     .llr_disp_erase_ready(llr_disp_erase_ready),
     .disp_llr_erase      (disp_llr_erase),
+    .disp_cls_intake_valid(disp_cls_intake_valid),
+    .disp_cls_intake     (disp_cls_intake),
+    .cls_disp_decision_valid(cls_disp_decision_valid),
+    .cls_disp_decision   (cls_disp_decision),
+    .cls_disp_rerun_valid(cls_disp_rerun_valid),
+    .disp_cls_rerun_ready(disp_cls_rerun_ready),
+    .cls_disp_rerun      (cls_disp_rerun),
+    .disp_health_rerun   (disp_health_rerun),
+    .disp_health_resume  (disp_health_resume),
     .disp_idle           (disp_idle)
   );
 
@@ -393,9 +421,33 @@ module dsd_top
       .eng_llr_valid (eng_llr_valid[engine]),
       .llr_eng_ready (llr_eng_ready[engine]),
       .eng_llr_result(eng_llr_result[engine]),
+      .eng_cls_park_valid(eng_cls_park_valid[engine]),
+      .cls_eng_park_ready(cls_eng_park_ready[engine]),
+      .eng_cls_park  (eng_cls_park[engine]),
       .eng_idle      (eng_idle[engine])
     );
   end
+
+  dsd_classifier #(
+    .NUM_ENGINES(NUM_ENGINES)
+  ) u_classifier (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .jp_cfg                 (jp_cfg),
+    .jp_flush               (jp_flush),
+    .eng_cls_park_valid     (eng_cls_park_valid),
+    .cls_eng_park_ready     (cls_eng_park_ready),
+    .eng_cls_park           (eng_cls_park),
+    .disp_cls_intake_valid  (disp_cls_intake_valid),
+    .disp_cls_intake        (disp_cls_intake),
+    .cls_disp_decision_valid(cls_disp_decision_valid),
+    .cls_disp_decision      (cls_disp_decision),
+    .cls_disp_rerun_valid   (cls_disp_rerun_valid),
+    .disp_cls_rerun_ready   (disp_cls_rerun_ready),
+    .cls_disp_rerun         (cls_disp_rerun),
+    .cls_idle               (cls_idle),
+    .cls_health_votes       (cls_health_votes)
+  );
 
   dsd_llr #(
     .NUM_ENGINES(NUM_ENGINES)
@@ -423,7 +475,8 @@ module dsd_top
     .clk                (clk),
     .rst_n              (rst_sync_n),
     .jp_flush           (jp_flush),
-    .upstream_idle      (inbuf_idle & qr_idle & rot_idle & disp_idle & (&eng_idle) & llr_idle),
+    .upstream_idle      (inbuf_idle & qr_idle & rot_idle & disp_idle & (&eng_idle) & llr_idle &
+                         cls_idle),
     .rot_rob_alloc_valid(rot_rob_alloc_valid),
     .rob_rot_alloc_ready(rob_rot_alloc_ready),
     .rot_rob_alloc_meta (rot_rob_alloc_meta),
@@ -473,8 +526,8 @@ module dsd_top
   assign jp_health_job_valid    = m_axi_bvalid & m_axi_bready & !m_axi_bresp[1];
   assign jp_health_job_code     = status_e'(m_axi_wdata[3:0]);
   assign jp_health_write_error  = m_axi_bvalid & m_axi_bready & m_axi_bresp[1];
+  assign qr_health_dropped_taken = (qr_rot_valid & rot_qr_ready) ? qr_health_dropped_levels : '0;
 
-  // Interference-mode events stay zero until the classifier is built
   dsd_health #(
     .HEALTH_COUNT_W(HEALTH_COUNT_W)
   ) u_health (
@@ -493,10 +546,10 @@ module dsd_top
     .jp_health_job_code      (jp_health_job_code),
     .jp_health_write_error   (jp_health_write_error),
     .jp_health_fetch_error   (jp_health_fetch_error),
-    .cls_health_votes        ('0),
-    .cls_health_rerun        (1'b0),
-    .cls_health_resume       (1'b0),
-    .qr_health_dropped_levels('0),
+    .cls_health_votes        (cls_health_votes),
+    .cls_health_rerun        (disp_health_rerun),
+    .cls_health_resume       (disp_health_resume),
+    .qr_health_dropped_levels(qr_health_dropped_taken),
     .health_regs_counters    (health_regs_counters)
   );
 

@@ -1,5 +1,7 @@
 // Block-level invariants of dsd_top: node budget, LLR sign and range,
 // in-order release of every tag, and stable handshakes on every port.
+// In interference mode the budget covers every run of an RE (extended, resume
+// and re-run) and the LLRs cover the desired levels below ns.
 module dsd_top_checker
   import dsd_pkg::*;
 #(
@@ -95,7 +97,10 @@ module dsd_top_checker
     input tag_t                        rob_rot_alloc_tag,
     input logic                        rob_pack_valid,
     input logic                        pack_rob_ready,
-    input release_t                    rob_pack_release
+    input release_t                    rob_pack_release,
+    input logic      [NUM_ENGINES-1:0] eng_cls_park_valid,
+    input logic      [NUM_ENGINES-1:0] cls_eng_park_ready,
+    input park_t     [NUM_ENGINES-1:0] eng_cls_park
 );
 
   // Handshakes on the ports
@@ -193,10 +198,14 @@ module dsd_top_checker
   int writes_open;
   int w_beats_ahead;
   logic [CAP_W-1:0] task_cap[ROB_DEPTH];
+  logic [CAP_W-1:0] task_start[ROB_DEPTH];
+  logic [2:0] task_ns[ROB_DEPTH];
+  run_e task_run[ROB_DEPTH];
   logic task_seen[ROB_DEPTH];
   logic [MAX_LAYERS-1:0][BITS_MAX-1:0] result_label[ROB_DEPTH];
   logic [MAX_LAYERS-1:0][BITS_MAX-1:0][DELTA_W-1:0] result_delta[ROB_DEPTH];
   logic [2:0] result_nt[ROB_DEPTH];
+  logic [2:0] result_ns[ROB_DEPTH];
   mod_e [MAX_LAYERS-1:0] result_mod[ROB_DEPTH];
   logic [SLOT_W-1:0] result_slot[ROB_DEPTH];
   logic result_seen[ROB_DEPTH];
@@ -205,10 +214,13 @@ module dsd_top_checker
   rob_meta_t meta_queue[$];
   int errors;
 
+  // T1 + T2, with T2 over the counter levels i = NT - NS + 1 to NT (root first)
   function automatic int cap_of(task_t t);
     int sum;
     sum = int'(t.t1);
-    for (int i = 1; i <= int'(t.nt); i++) sum += int'(t.b[i-1]) * (int'(t.nt) + 1 - i);
+    for (int i = int'(t.nt) - int'(t.ns) + 1; i <= int'(t.nt); i++) begin
+      sum += int'(t.b[i-1]) * (int'(t.nt) + 1 - i);
+    end
     return sum;
   endfunction
 
@@ -269,6 +281,18 @@ module dsd_top_checker
         tags_in_flight :
         assert (alloc_queue.size() <= ROB_DEPTH)
         else $error("checker: %0d tags in flight", alloc_queue.size());
+        alloc_layers :
+        assert (rot_rob_alloc_meta.nt == jp_cfg[rot_rob_alloc_meta.slot].nt &&
+                rot_rob_alloc_meta.ns == jp_cfg[rot_rob_alloc_meta.slot].ns)
+        else
+          $error(
+              "checker: tag %0d allocated with nt %0d ns %0d, its job %0d and %0d",
+              rob_rot_alloc_tag.index,
+              rot_rob_alloc_meta.nt,
+              rot_rob_alloc_meta.ns,
+              jp_cfg[rot_rob_alloc_meta.slot].nt,
+              jp_cfg[rot_rob_alloc_meta.slot].ns
+          );
       end
 
       // budget of each task
@@ -285,8 +309,54 @@ module dsd_top_checker
                     disp_eng_task
                 )
             );
-          task_cap[disp_eng_task.tag.index]  = disp_eng_task.cap;
-          task_seen[disp_eng_task.tag.index] = 1;
+          task_layers :
+          assert (disp_eng_task.nt == jp_cfg[disp_eng_task.slot].nt &&
+                  disp_eng_task.ns == jp_cfg[disp_eng_task.slot].ns)
+          else
+            $error(
+                "checker: task %0d has nt %0d ns %0d, its job %0d and %0d",
+                disp_eng_task.tag.index,
+                disp_eng_task.nt,
+                disp_eng_task.ns,
+                jp_cfg[disp_eng_task.slot].nt,
+                jp_cfg[disp_eng_task.slot].ns
+            );
+          task_start_within_cap :
+          assert (disp_eng_task.visits_start <= disp_eng_task.cap)
+          else
+            $error(
+                "checker: task %0d starts at %0d visits, cap %0d",
+                disp_eng_task.tag.index,
+                disp_eng_task.visits_start,
+                disp_eng_task.cap
+            );
+          task_cap[disp_eng_task.tag.index]   = disp_eng_task.cap;
+          task_start[disp_eng_task.tag.index] = disp_eng_task.visits_start;
+          task_ns[disp_eng_task.tag.index]    = disp_eng_task.ns;
+          task_run[disp_eng_task.tag.index]   = disp_eng_task.run;
+          task_seen[disp_eng_task.tag.index]  = 1;
+        end
+      end
+
+      // extended runs park instead of returning a result
+      for (int e = 0; e < NUM_ENGINES; e++) begin
+        if (eng_cls_park_valid[e] && cls_eng_park_ready[e] && !jp_flush) begin
+          automatic park_t park = eng_cls_park[e];
+          park_has_extended_task :
+          assert (task_seen[park.tag.index] && task_run[park.tag.index] == RUN_EXTENDED)
+          else
+            $error("checker: engine %0d parked tag %0d without an extended run", e, park.tag.index);
+          if (task_seen[park.tag.index]) begin
+            park_visits_within_cap :
+            assert (park.visits <= task_cap[park.tag.index])
+            else
+              $error(
+                  "checker: tag %0d parked after %0d visits, cap %0d",
+                  park.tag.index,
+                  park.visits,
+                  task_cap[park.tag.index]
+              );
+          end
         end
       end
       for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -302,18 +372,31 @@ module dsd_top_checker
           end
           if (task_seen[res.tag.index]) begin
             visits_within_cap :
-            assert (res.visits <= task_cap[res.tag.index])
+            assert (res.visits <= task_cap[res.tag.index] &&
+                    res.visits >= task_start[res.tag.index])
             else
               $error(
-                  "checker: tag %0d took %0d visits, cap %0d",
+                  "checker: tag %0d took %0d visits, cap %0d, %0d spent before its run",
                   res.tag.index,
                   res.visits,
-                  task_cap[res.tag.index]
+                  task_cap[res.tag.index],
+                  task_start[res.tag.index]
               );
+            if (!jp_flush) begin
+              result_not_extended :
+              assert (task_run[res.tag.index] != RUN_EXTENDED && res.ns == task_ns[res.tag.index])
+              else
+                $error(
+                    "checker: tag %0d returned a result of an extended run or with ns %0d",
+                    res.tag.index,
+                    res.ns
+                );
+            end
           end
           result_label[res.tag.index] = res.label;
           result_delta[res.tag.index] = res.delta;
           result_nt[res.tag.index] = res.nt;
+          result_ns[res.tag.index] = res.ns;
           result_mod[res.tag.index] = res.level_mod;
           result_slot[res.tag.index] = res.slot;
           result_seen[res.tag.index] = 1;
@@ -330,7 +413,18 @@ module dsd_top_checker
         assert (result_seen[index])
         else $error("checker: LLRs of tag %0d without an engine result", index);
         if (result_seen[index]) begin
-          for (int k = 0; k < int'(result_nt[index]); k++) begin
+          for (int k = 0; k < MAX_LAYERS; k++) begin
+            for (int q = 0; q < BITS_MAX; q++) begin
+              if (k >= int'(result_nt[index]) || k >= int'(result_ns[index]) || q >= int'(mod_bits(
+                      result_mod[index][k]
+                  ))) begin
+                llr_unused_zero :
+                assert (llr_rob_result.llr[k][q] == '0)
+                else $error("checker: tag %0d level %0d bit %0d has an LLR beyond ns", index, k, q);
+              end
+            end
+          end
+          for (int k = 0; k < int'(result_nt[index]) && k < int'(result_ns[index]); k++) begin
             for (int q = 0; q < int'(mod_bits(result_mod[index][k])); q++) begin
               automatic logic signed [LLR_W-1:0] value = llr_rob_result.llr[k][q];
               automatic
@@ -386,6 +480,7 @@ module dsd_top_checker
             assert (rob_pack_release.slot == meta.slot &&
                                   rob_pack_release.last == meta.last &&
                                   rob_pack_release.nt == meta.nt &&
+                                  rob_pack_release.ns == meta.ns &&
                                   rob_pack_release.layer_mod == meta.layer_mod)
             else $error("checker: release of tag %0d does not match its allocation", tag.index);
             release_once :
@@ -489,5 +584,8 @@ bind dsd_top dsd_top_checker #(
     .rob_rot_alloc_tag   (rob_rot_alloc_tag),
     .rob_pack_valid      (rob_pack_valid),
     .pack_rob_ready      (pack_rob_ready),
-    .rob_pack_release    (rob_pack_release)
+    .rob_pack_release    (rob_pack_release),
+    .eng_cls_park_valid  (eng_cls_park_valid),
+    .cls_eng_park_ready  (cls_eng_park_ready),
+    .eng_cls_park        (eng_cls_park)
 );

@@ -432,6 +432,21 @@ module tb_job_proc;
     return f;
   endfunction
 
+  // A valid interference descriptor, which kinds 6 and 21 to 24 break
+  function automatic fields_t interference_base(input fields_t good);
+    fields_t f;
+    f = good;
+    f.nt = 3;
+    f.ns = 2;
+    f.ni = 1;
+    f.cand[0] = 4'b0110;
+    f.vote_n = 16;
+    f.group_prbs = 4;
+    f.t1 = 255;
+    f.b = '{2, 2, 2, 2};
+    return f;
+  endfunction
+
   // One field broken at a time; kinds at or above BAD_KINDS stay valid
   function automatic fields_t with_fault(input fields_t good, input int kind);
     fields_t f;
@@ -468,14 +483,8 @@ module tb_job_proc;
         f.b  = '{1, 1, 1, 1};
       end
       6: begin
-        f.nt = 3;
-        f.ns = 2;
-        f.ni = 1;
-        f.cand[0] = 4'b0110;
-        f.vote_n = 16;
-        f.group_prbs = 4;
-        f.t1 = 255;
-        f.b = '{2, 2, 2, 2};
+        f = interference_base(good);
+        f.cand[0] = 4'b0100;
       end
       7: begin
         f.nt = 4;
@@ -512,19 +521,19 @@ module tb_job_proc;
       19: f.llr_scale = 0;
       20: f.lmax = 0;
       21: begin
-        f = with_fault(good, 6);
+        f = interference_base(good);
         f.vote_n = 0;
       end
       22: begin
-        f = with_fault(good, 6);
+        f = interference_base(good);
         f.vote_n = $urandom_range(65, 255);
       end
       23: begin
-        f = with_fault(good, 6);
+        f = interference_base(good);
         f.group_prbs = 0;
       end
       24: begin
-        f = with_fault(good, 6);
+        f = interference_base(good);
         f.group_prbs = $urandom_range(274, 511);
       end
       // Fields that are checked in interference mode only, or unused levels
@@ -559,7 +568,22 @@ module tb_job_proc;
     return f;
   endfunction
 
-  function automatic bit reference_reject(input fields_t f);
+  function automatic int count_bits(input int unsigned value);
+    int count;
+    count = 0;
+    for (int index = 0; index < 32; index++) begin
+      count += int'(value[index]);
+    end
+    return count;
+  endfunction
+
+  // Counter levels i (root first): 1 to NT, or NI + 1 to NT with interferers
+  function automatic bit counter_level(input fields_t f, input int level);
+    return level > int'(f.ni) && level <= int'(f.nt);
+  endfunction
+
+  // The checks of the descriptor table
+  function automatic bit reference_fields_ok(input fields_t f);
     bit ok;
     bit interference;
     interference = f.ni != 0;
@@ -568,7 +592,7 @@ module tb_job_proc;
     ok &= f.ni <= 2 && f.ns + f.ni == f.nt;
     for (int interferer = 0; interferer < 2; interferer++) begin
       if (interferer < int'(f.ni)) begin
-        ok &= f.cand[interferer] != 0;
+        ok &= count_bits(f.cand[interferer] & 4'hF) >= 2;
       end
     end
     ok &= f.sym_first <= 13 && f.sym_count >= 1 && f.sym_count <= 14;
@@ -577,7 +601,7 @@ module tb_job_proc;
     ok &= f.prb_first + f.prb_count <= 273;
     ok &= f.t1 >= f.nt && f.t1 <= 255;
     for (int level = 1; level <= 4; level++) begin
-      if (level <= int'(f.nt)) begin
+      if (counter_level(f, level)) begin
         ok &= f.b[level-1] >= 1 && f.b[level-1] <= 8;
       end
     end
@@ -586,17 +610,24 @@ module tb_job_proc;
     if (interference) begin
       ok &= f.vote_n >= 1 && f.vote_n <= 64;
       ok &= f.group_prbs >= 1 && f.group_prbs <= 273;
+      if (ok) begin
+        ok &= f.t1 + reference_t2(f) >= 2 * f.nt;
+      end
     end
-    // Interference mode is refused until the classifier exists
-    ok &= !interference;
-    return !ok;
+    return ok;
+  endfunction
+
+  function automatic bit reference_reject(input fields_t f);
+    return !reference_fields_ok(f);
   endfunction
 
   function automatic int unsigned reference_t2(input fields_t f);
     int unsigned t2;
     t2 = 0;
-    for (int level = 1; level <= int'(f.nt) && level <= 4; level++) begin
-      t2 += f.b[level-1] * (f.nt + 1 - level);
+    for (int level = 1; level <= 4; level++) begin
+      if (counter_level(f, level)) begin
+        t2 += f.b[level-1] * (f.nt + 1 - level);
+      end
     end
     return t2;
   endfunction
@@ -645,13 +676,14 @@ module tb_job_proc;
   function automatic void check_cfg(input job_cfg_t cfg, input int index);
     fields_t f;
     bit reject;
+    int unsigned t2;
     f = ring_fields[index];
     reject = reference_reject(f);
     if (cfg.reject !== reject) begin
       fail($sformatf("job %0d: reject %0b, expected %0b", index, cfg.reject, reject));
     end
     if (cfg.seq !== f.seq[15:0] || cfg.nt !== f.nt[2:0] || cfg.ns !== f.ns[2:0] ||
-        cfg.ni !== f.ni[1:0] || cfg.order_modified !== f.order[0] ||
+        cfg.ni !== f.ni[1:0] || cfg.order_modified !== (f.order[0] || f.ni != 0) ||
         cfg.sym_first !== f.sym_first[3:0] || cfg.sym_count !== f.sym_count[3:0] ||
         cfg.prb_first !== f.prb_first[8:0] || cfg.prb_count !== f.prb_count[8:0] ||
         cfg.t1 !== f.t1[7:0] || cfg.llr_scale !== f.llr_scale[7:0] ||
@@ -667,23 +699,10 @@ module tb_job_proc;
     if (cfg.cand[0] !== f.cand[0][3:0] || cfg.cand[1] !== f.cand[1][3:0]) begin
       fail($sformatf("job %0d: CAND differs", index));
     end
-    if (!reject && (int'(cfg.t2) != reference_t2(
-            f
-        ) || int'(cfg.cap) != f.t1 + reference_t2(
-            f
-        ))) begin
+    t2 = reference_t2(f);
+    if (reference_fields_ok(f) && (int'(cfg.t2) != t2 || int'(cfg.cap) != f.t1 + t2)) begin
       fail($sformatf(
-           "job %0d: t2 %0d cap %0d, expected %0d and %0d",
-           index,
-           cfg.t2,
-           cfg.cap,
-           reference_t2(
-               f
-           ),
-           f.t1 + reference_t2(
-               f
-           )
-           ));
+           "job %0d: t2 %0d cap %0d, expected %0d and %0d", index, cfg.t2, cfg.cap, t2, f.t1 + t2));
     end
   endfunction
 
@@ -1241,6 +1260,169 @@ module tb_job_proc;
     check_and_clear_irq("field checks");
   endtask
 
+  // Two to four candidate modulations
+  function automatic int unsigned random_candidates();
+    int unsigned candidates;
+    int bits;
+    bits = 0;
+    while (bits < 2) begin
+      candidates = $urandom_range(15);
+      bits = count_bits(candidates);
+    end
+    return candidates;
+  endfunction
+
+  // A random interference descriptor that passes every check
+  function automatic fields_t random_interference();
+    fields_t f;
+    f = random_good();
+    f.nt = $urandom_range(2, 4);
+    f.ni = $urandom_range(1, (f.nt > 2) ? 2 : 1);
+    f.ns = f.nt - f.ni;
+    for (int interferer = 0; interferer < 2; interferer++) begin
+      f.cand[interferer] = random_candidates();
+    end
+    for (int level = 1; level <= 4; level++) begin
+      f.b[level-1] = counter_level(f, level) ? $urandom_range(1, 8) : $urandom_range(15);
+    end
+    f.t1 = $urandom_range(2 * f.nt, 255);
+    f.vote_n = $urandom_range(1, 64);
+    f.group_prbs = $urandom_range(1, 273);
+    return f;
+  endfunction
+
+  // Interference cases, each with the verdict of the field checks
+  function automatic fields_t interference_case(input int kind, output bit fields_ok);
+    fields_t f;
+    f = random_interference();
+    fields_ok = 1'b1;
+    case (kind)
+      // ORDER, interferer MOD and B entries, and the unused CAND are ignored
+      0: begin
+        f.nt = 4;
+        f.ns = 2;
+        f.ni = 2;
+        f.order = 0;
+        f.b = '{0, 15, 3, 5};
+      end
+      1: begin
+        f.nt = 3;
+        f.ns = 2;
+        f.ni = 1;
+        f.cand[1] = 0;
+        f.b = '{0, 2, 2, 0};
+      end
+      // The smallest budgets: T1 + T2 = 2 NT
+      2: begin
+        f.nt = 4;
+        f.ns = 2;
+        f.ni = 2;
+        f.t1 = 5;
+        f.b  = '{9, 0, 1, 1};
+      end
+      3: begin
+        f.nt = 2;
+        f.ns = 1;
+        f.ni = 1;
+        f.t1 = 2;
+        f.b  = '{0, 2, 0, 0};
+      end
+      4: begin
+        f.nt = 3;
+        f.ns = 1;
+        f.ni = 2;
+        f.t1 = 3;
+        f.b  = '{0, 0, 3, 0};
+      end
+      // Four candidates and the largest window and group
+      5: begin
+        f.nt = 4;
+        f.ns = 3;
+        f.ni = 1;
+        f.cand[0] = 4'hF;
+        f.vote_n = 64;
+        f.group_prbs = 273;
+      end
+      // One candidate only
+      6: begin
+        f.ni = 1;
+        f.ns = f.nt - 1;
+        f.cand[0] = 4'b1 << $urandom_range(3);
+        fields_ok = 1'b0;
+      end
+      7: begin
+        f.nt = 4;
+        f.ns = 2;
+        f.ni = 2;
+        f.cand[1] = $urandom_range(1) ? 0 : 4'b1 << $urandom_range(3);
+        fields_ok = 1'b0;
+      end
+      // T1 + T2 one short of 2 NT, with T1 >= NT
+      8: begin
+        f.nt = 4;
+        f.ns = 2;
+        f.ni = 2;
+        f.t1 = 4;
+        f.b = '{8, 8, 1, 1};
+        fields_ok = 1'b0;
+      end
+      9: begin
+        f.nt = 2;
+        f.ns = 1;
+        f.ni = 1;
+        f.t1 = 2;
+        f.b = '{8, 1, 0, 0};
+        fields_ok = 1'b0;
+      end
+      // B of a desired level out of range
+      10: begin
+        f.nt = 4;
+        f.ns = 3;
+        f.ni = 1;
+        f.b[$urandom_range(1, 3)] = 0;
+        fields_ok = 1'b0;
+      end
+      11: begin
+        f.nt = 3;
+        f.ns = 1;
+        f.ni = 2;
+        f.b[2] = $urandom_range(9, 15);
+        fields_ok = 1'b0;
+      end
+      // T1 below NT even with a large T2
+      12: begin
+        f.nt = 3;
+        f.ns = 2;
+        f.ni = 1;
+        f.t1 = 2;
+        f.b = '{1, 8, 8, 1};
+        fields_ok = 1'b0;
+      end
+      default: ;
+    endcase
+    return f;
+  endfunction
+
+  task automatic run_interference_checks();
+    setup_ring(16);
+    lite_write(REG_CTRL, 32'h1);
+    for (int kind = 0; kind < 16; kind++) begin
+      fields_t f;
+      bit fields_ok;
+      f = interference_case(kind, fields_ok);
+      if (reference_fields_ok(f) != fields_ok) begin
+        fail($sformatf("testbench: interference case %0d does not give the intended verdict", kind
+             ));
+      end
+      post_job(f);
+      if (chance(50)) begin
+        post_job(random_good());
+      end
+    end
+    wait_ring_idle(40000);
+    check_and_clear_irq("interference checks");
+  endtask
+
   task automatic run_fetch_error(input logic [1:0] resp);
     int victim;
     int skip;
@@ -1790,6 +1972,8 @@ module tb_job_proc;
     set_traffic(40);
     run_field_checks();
     $display("tb_job_proc: field checks done, %0d jobs", completions);
+    run_interference_checks();
+    $display("tb_job_proc: interference checks done, %0d jobs", completions);
     set_traffic(20);
     run_fetch_error(RESP_SLVERR);
     run_fetch_error(RESP_DECERR);

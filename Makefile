@@ -25,13 +25,16 @@ UNIT_TESTS = \
   dispatch:dv/unit/dispatch/files.f:tb_dispatch:$(RANDOM_INIT),dsd_dispatch \
   llr:dv/unit/llr/files.f:tb_llr:$(RANDOM_INIT),dsd_llr \
   health:dv/unit/health/files.f:tb_health:$(RANDOM_INIT),dsd_health \
+  classifier:dv/unit/classifier/files.f:tb_classifier:$(RANDOM_INIT),dsd_classifier \
   model:dv/model/test/files.f:tb_dsd_model
 
 # Top-level tests: name:filelist:top:options
 TOP_LIST = dv/top/files.f:tb_top
 TOP_QUICK = smoke plain_random back_to_back random_caps t1_eq_nt zero_column sigma0_sat lost_tlast extra_tlast lost_packet short_long interference tiny_column sigma_spread abort_mid abort_full abort_closed abort_empty registers field_error bus_error input_timeout sink_stall reset_traffic \
   counters counters_sat lead_ahead lead_bound lead_past lead_abort_stale lead_timeout_stale \
-  reg_meet ring_change fuzz_quick
+  reg_meet ring_change fuzz_quick \
+  intf_basic intf_tie intf_256_qpsk intf_strong intf_zero_tiny intf_two_sets intf_window \
+  intf_rerun_cap intf_abort_full intf_reset intf_fields
 # Extra options of single tests; counters_sat builds the block with 6-bit counters
 TOP_OPTIONS_counters_sat = ,-GHEALTH_COUNT_W=6
 TOP_TESTS = $(foreach t,$(TOP_QUICK),top_$(t):$(TOP_LIST):+test=$(t)$(TOP_OPTIONS_$(t))) \
@@ -42,7 +45,9 @@ CASES = $(BUILD)/cases
 TARGET_TESTS = \
   target_slot:$(TOP_LIST):+test=slot,+case=$(CASES)/slot \
   target_slot_cap:$(TOP_LIST):+test=slot_cap,+case=$(CASES)/slot_cap \
-  target_ber:$(TOP_LIST):+test=ber,+case=$(CASES)/ber
+  target_ber:$(TOP_LIST):+test=ber,+case=$(CASES)/ber \
+  target_classifier:$(TOP_LIST):+test=classifier,+case=$(CASES)/classifier \
+  target_intf_symbol:$(TOP_LIST):+test=intf_symbol,+case=$(CASES)/intf_symbol
 
 # Tests that fail today and are listed as known issues in the README
 KNOWN_ISSUES = target_ber
@@ -71,10 +76,17 @@ test: model-selftest cases
 	SIM_RUN="$(SIM_RUN)" dv/run_tests.sh $(BUILD)/test $(JOBS) "$(KNOWN_ISSUES)" -- \
 	  $(UNIT_TESTS) $(TOP_TESTS) $(TARGET_TESTS)
 
-cases: $(CASES)/slot/.done $(CASES)/slot_cap/.done $(CASES)/ber/.done
+cases: $(CASES)/slot/.done $(CASES)/slot_cap/.done $(CASES)/ber/.done \
+  $(CASES)/classifier/.done $(CASES)/intf_symbol/.done
 
 $(CASES)/%/.done: dv/gen/dsd_cases.py dv/tests/cases/ber_snr.txt
 	python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*
+	touch $@
+
+# One BLAS thread: the exhaustive search runs small products, which threads only slow down
+INTF_CASES = $(CASES)/classifier/.done $(CASES)/intf_symbol/.done
+$(INTF_CASES): $(CASES)/%/.done: dv/gen/dsd_cases.py dv/gen/intf_cases.py dv/gen/classify_float.py
+	OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*
 	touch $@
 
 # The fuzz target: 2,000 jobs on seed 1, outside CI, with its RESULT line kept

@@ -16,17 +16,20 @@ Id    Severity Failing case                               Fix                   
 DR-1  serious  64-QAM with b = [4 4 4 4] spends 48 of its A ranker beside the node pipeline scores     ``engine`` (stage 2 at 64- and 256-QAM
                40 stage-2 visits on scoring bit flips,     the bit flips; only kept candidates and      with nothing pruned, visits within T2),
                so the leaf level gets no counter path.    their extensions are visits.                 visit checker in ``dsd_top_checker``
-DR-2  serious  Extended-alphabet results that finish      Only the vote window runs with the           Not built yet: interference mode is
-               after their group's decision park forever. extended alphabet, later REs wait for the    rejected. Rule in the detection chapter.
-                                                          decision (see R2-2), so no late result
-                                                          exists.
+DR-2  serious  Extended-alphabet results that finish      Only the vote window runs with the           ``intf_window``, ``intf_tie``,
+               after their group's decision park forever. extended alphabet, later REs wait for the    ``intf_basic``, ``intf_abort_full``. A
+                                                          decision (see R2-2), so no late result       result after its group's decision cannot
+                                                          exists.                                      occur under the window rule, and the
+                                                                                                       classifier's checker asserts that no park
+                                                                                                       record reaches a decided group.
 DR-3  serious  T1 = NT returns the SIC point, a counter   Magnitude max(μ - d_ML, 0) with the stage-1  ``t1_eq_nt``, ``engine`` (T1 = NT), sign
                path beats it and the LLR sign flips.      sign, non-erased magnitude 1 to 127.         checker in ``dsd_top_checker``
 DR-4  serious  Erasures that skip tag allocation overtake Every group passes the QR unit and the       ``sigma0_sat``
                the REs before them.                       rotation in order and takes tags.
-DR-5  serious  Voters park while erasures fill the        Vote window of the first N REs (N at most    Not built yet. Rule in the detection
-               reorder buffer, so later voters never get  64), erasures abstain.                       chapter.
-               a tag.
+DR-5  serious  Voters park while erasures fill the        Vote window of the first N REs (N at most    ``intf_window`` (erasures in windows,
+               reorder buffer, so later voters never get  64), erasures abstain.                       windows without votes),
+               a tag.                                                                                  ``intf_abort_full`` (every reorder entry
+                                                                                                       in use with REs parked and held)
 DR-6  serious  An all-zero column passes an absolute      Relative test r_kk² - σ²α² ≤ ILL·σ²α².       ``zero_column`` (three noise levels),
                ill-conditioning test at high noise.                                                    ``qr``
 DR-7  serious  A lost TLAST lets one job swallow the next Start bit on both streams, sequence number    ``lost_tlast``, ``lost_packet``,
@@ -38,16 +41,16 @@ DR-9  minor    A reset of the block alone pairs stale     rst_n is the ARESETn o
                write data with a new address.
 DR-10 minor    A long sink stall drops intake READY and   The time-out counts only cycles with READY   ``sink_stall``, ``input_buf``
                times out a healthy job.                   high and no beat offered.
-DR-11 minor    Small groups in interference mode load     Interference throughput is measured and      Not built yet.
-               every RE twice and leave no slack.         reported, not promised.
+DR-11 minor    Small groups in interference mode load     Interference throughput is measured and      ``target_intf_symbol`` reports the cycles
+               every RE twice and leave no slack.         reported, not promised.                      of one 273-PRB symbol
 DR-12 minor    Context state as a RAM macro puts a        Context and pipeline state are flops.        Synthesis report of the engine.
                synchronous read inside the 4-cycle loop.
 R2-1  serious  A lost y packet shifts every later job's   The y start beat carries the job number in   ``lost_packet``
                y data by one job with good status.        TUSER. Older packets are dropped, a newer
                                                           one erases the current job and waits.
-R2-2  serious  In interference mode an RE's LLRs depend   Only the vote window is searched with the    Not built yet. Rule in the detection
-               on whether it was dispatched before or     extended alphabet; later REs are held until  chapter.
-               after the decision.                        the decision.
+R2-2  serious  In interference mode an RE's LLRs depend   Only the vote window is searched with the    Every interference test under random
+               on whether it was dispatched before or     extended alphabet; later REs are held until  backpressure, LLRs against the model,
+               after the decision.                        the decision.                                which depends on RE positions only
 R2-3  serious  Lmax applied to metrics not divided by σ²  Weights are r_kk²/σ², so metrics and Lmax    ``sigma_spread``
                clips each PRB at a different LLR.         are in LLR units on every PRB.
 R2-4  serious  A tiny column next to a huge one saturates Every saturated QR or rotation value erases  ``tiny_column``, ``qr``, ``rotate``
@@ -74,9 +77,9 @@ R3-4  serious  A sender that finishes the channel packet  A channel FIFO lets th
 R3-5  serious  A job whose packet stalls for good holds   A time-out or a newer sequence number ends   ``input_timeout``, ``input_buf``
                the next job's input forever.              the job's input at once, and a second
                                                           expiry gives a drain up.
-R3-6  serious  The thesis puts the desired layers in the  None yet: interference mode is not built,    Not built yet.
-               first levels from the root; the plan puts  and the choice is settled before it is.
-               them at the leaf.
+R3-6  serious  The thesis puts the desired layers in the  None yet: interference mode is not built,    Every interference test, against the
+               first levels from the root; the plan puts  and the choice is settled before it is.      model's level order (desired layers at
+               them at the leaf.                                                                       levels 0 to NS-1)
 R3-7  serious  The requirements abandon a branch whose    None: a path at or above d_ML + Lmax can     ``engine`` (pruned and unpruned runs)
                metric exceeds Lmax; the plan abandons at  only give an LLR at the clip, so the plan's
                d_ML + Lmax.                               rule never changes an LLR that the thesis
@@ -92,6 +95,14 @@ R3-11 minor    Several register requests that meet had    Added to the interface
                                                                                                        trace), ``job_proc``. ABORT in the cycle
                                                                                                        of the last status acknowledge fails, a
                                                                                                        known issue.
+R4-2  serious  NS = NI = 2 with one interferer's column   Only desired levels erase their group. An    ``intf_zero_tiny`` (desired LLRs against
+               zero (a neighbour's partial allocation):   interferer level that fails the test is      the model, no RE erased), ``intf_window``
+               the relative test erases the whole group   dropped (symbol 0, no visit), abstains from
+               although the desired layers are at 20 dB.  its vote and counts in DROPPED_LEVELS.
+R4-3  serious  An extended QPSK ∪ 16-QAM level with an    The energy term and the shifted centre are   ``target_classifier`` (model against
+               energy constant per grid favours QPSK by   taken in symbol units, with E_max over the   floating-point extended-alphabet ML and
+               up to 0.8 LLR, and the heads of different  level's whole alphabet and one shifted       the vote), ``intf_two_sets``,
+               grids come out in the wrong order.         centre for every candidate.                  ``intf_256_qpsk``
 R4-4  serious  With the channel stream a packet ahead,    None: both start beats already carry the job ``input_buf`` (abort with lead, lead
                job B's channel start beat is already      sequence number, so B's packets are older    time-out stale), ``lead_abort_stale``,
                taken while the y stream is still in job   than C's and are dropped as stale. The flush ``lead_timeout_stale``

@@ -50,8 +50,9 @@ Targets
 -------
 
 The targets are measured by the top-level testbench and reported as ``RESULT``
-lines. ``make test`` runs them as ``target_slot``, ``target_slot_cap`` and
-``target_ber`` on stimulus that ``dv/gen/dsd_cases.py`` writes.
+lines. ``make test`` runs them as ``target_slot``, ``target_slot_cap``,
+``target_ber``, ``target_classifier`` and ``target_intf_symbol`` on stimulus
+that ``dv/gen/dsd_cases.py`` writes.
 
 =========================================================== =====================================
 Target                                                      Test
@@ -61,9 +62,23 @@ stalling 10 %, within 160,000 cycles                        ``slot_cap`` (driven
 20,000 REs of 4x4 16-QAM at the SNR where exhaustive        ``ber``
 max-log ML gives 10⁻² uncoded BER: sign BER at most 1.25
 times that
+With N = 16 and VBIAS = 6, the classifier's decisions equal ``classifier``
+the floating-point rule on at least 99 % of groups
 Over 2,000 fuzzed jobs, no hangs and no unflagged corrupted ``fuzz`` (``make fuzz``, outside CI)
 LLRs
 =========================================================== =====================================
+
+The classifier target draws its groups in the setting of the thesis
+"Low-Complexity Soft-Output Sphere Decoding with Modified Repeated Tree Search
+Strategy" (section 4.2): two desired 16-QAM layers and two interferers of equal
+power, each interferer QPSK or 16-QAM with equal probability, at 16 to 19 dB.
+The floating-point rule (``dv/gen/classify_float.py``) finds the exhaustive ML
+point of every window RE over the extended alphabet, on the same quantised
+channel and samples, and applies the same vote. A group matches when both
+interferers' decisions agree. The block's decisions are tied to the model's
+through its LLRs, which must equal the model's byte for byte. Interference
+mode has no throughput figure, so ``intf_symbol`` only reports the cycles of
+one 273-PRB symbol with NS = NI = 2.
 
 The SNR of the BER target is found by ``dv/gen/snr_search.py``, whose output is
 committed in ``dv/tests/cases/``.
@@ -108,5 +123,18 @@ every descriptor field out of range         ``fuzz``
 every stream fault kind on both streams     ``fuzz``
 abort, reset, fetch and status-write errors ``fuzz``, ``fuzz_quick``
 and time-out at random points
-vote tie, 256-QAM beside a QPSK interferer  not reached: interference mode is not built
+vote tie at V_I + V_b = V_II, one vote      ``intf_tie``
+either side of it, three candidates
+256-QAM beside a QPSK interferer            ``intf_256_qpsk``
+interference 10 dB above the signal         ``intf_strong``
+interferer column zero or tiny (dropped)    ``intf_zero_tiny``, ``intf_window``
+two interferers with different candidates   ``intf_two_sets``
+erasures inside a vote window               ``intf_window``
+group that ends inside its window           ``intf_window``
+window without votes                        ``intf_window``
+voter re-run to the cap                     ``intf_rerun_cap``
+abort with every reorder entry in use and   ``intf_abort_full``
+REs parked and held
+reset with interference jobs in flight      ``intf_reset``
+every descriptor check with NI > 0          ``intf_fields``
 =========================================== =========================================

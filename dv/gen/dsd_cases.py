@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Rayleigh MIMO stimulus for the Doune-SD BER and slot tests."""
+"""Rayleigh MIMO stimulus for the Doune-SD BER, slot and classifier tests."""
 
 import argparse
 import itertools
@@ -259,7 +259,8 @@ LMAX_NO_PRUNE = 1000 * 64
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("kind", choices=["ber", "ber_t40", "slot", "slot_cap"])
+    parser.add_argument("kind", choices=["ber", "ber_t40", "slot", "slot_cap", "classifier",
+                                         "intf_symbol"])
     parser.add_argument("--out", required=True, help="case folder to write")
     parser.add_argument("--snr-file", default=os.path.join(
         os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "ber_snr.txt"))
@@ -276,6 +277,14 @@ def main():
     parser.add_argument("--symbols", type=int, default=12,
                         help="OFDM symbols of a slot case (12 for the target)")
     args = parser.parse_args()
+
+    if args.kind in ("classifier", "intf_symbol"):
+        import intf_cases
+        if args.kind == "classifier":
+            intf_cases.classifier_case(args.out)
+        else:
+            intf_cases.symbol_case(args.out)
+        return 0
 
     snr = read_snr(args.snr_file)
     if args.kind in ("ber", "ber_t40"):

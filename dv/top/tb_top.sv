@@ -564,7 +564,7 @@ module tb_top #(
   function automatic void sign_count(tb_job job, tb_packet packet, int re, int offset);
     int pos;
     pos = offset;
-    for (int l = 0; l < job.nt; l++) begin
+    for (int l = 0; l < job.out_layers(); l++) begin
       for (int q = 0; q < bits_of(job.mod[l]); q++) begin
         bit decided;
         decided = packet.llr[pos][7];
@@ -710,6 +710,8 @@ module tb_top #(
   task automatic finish_test();
     if (u_axil.errors != 0) fail("AXI4-Lite errors");
     if (u_mem.protocol_errors != 0) fail("AXI4 write bursts without WLAST");
+    if (intf_model_faults != 0) fail($sformatf("%0d model calls disagree with the testbench's rules",
+                                               intf_model_faults));
     if (sign_bits > 0) begin
       $display("RESULT sign_errors=%0d sign_bits=%0d", sign_errors, sign_bits);
     end
@@ -737,6 +739,7 @@ module tb_top #(
     next_seq = 100 + (seed % 1000);
     $display("tb_top: test %s seed %0d", test_name, seed);
     if (!model_ready()) fail("reference model not usable");
+    dsd_model_pkg::dsd_model_interference(1);
     repeat (5) @(posedge clk);
     rst_n <= 1;
     repeat (3) @(posedge clk);

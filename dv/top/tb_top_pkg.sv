@@ -74,6 +74,24 @@ package tb_top_pkg;
     return sign * m;
   endfunction
 
+  // Highest-order modulation of a candidate set
+  function automatic int finest_of(int cand_set);
+    for (int m = 3; m >= 0; m--) if ((cand_set >> m) & 1) return m;
+    return 0;
+  endfunction
+
+  function automatic int lowest_of(int cand_set);
+    for (int m = 0; m < 4; m++) if ((cand_set >> m) & 1) return m;
+    return 0;
+  endfunction
+
+  function automatic int set_size(int cand_set);
+    int count;
+    count = 0;
+    for (int m = 0; m < 4; m++) count += (cand_set >> m) & 1;
+    return count;
+  endfunction
+
   // Mean energy of the odd-integer grid of a modulation
   function automatic real mod_energy(int mod);
     int side;
@@ -98,6 +116,19 @@ package tb_top_pkg;
     CHECK_ABORT
   } check_e;
 
+  // One classification group as the model decides it
+  typedef struct {
+    int first_re;
+    int res;
+    int size;
+    int voters;
+    int abstains;
+    int votes[NI_MAX][4];
+    int decision[NI_MAX];
+    int resumes;
+    int reruns;
+  } cls_group_t;
+
   // One job: descriptor fields, input packets and what the block must return
   class tb_job;
     // descriptor
@@ -121,6 +152,11 @@ package tb_top_pkg;
     int group_prbs;
     logic [31:0] desc_words[16];
 
+    // modulation each layer is sent with (-1: its MOD entry), and per RE
+    // when re_mod holds one entry per RE (layer l in bits 2l+1:2l)
+    int tx_mod[MAX_LAYERS];
+    logic [7:0] re_mod[];
+
     // channel and samples as the front end produced them
     logic [31:0] sigma2[];
     bit sat[];
@@ -142,6 +178,13 @@ package tb_top_pkg;
     bit model_erase[];
     logic [7:0] model_llr[];
     bit model_valid;
+
+    // interference mode as the model runs it
+    cls_group_t model_groups[$];
+    int model_visits[];
+    bit model_rerun[];
+    bit model_resume[];
+    int model_dropped_levels;
 
     // ring bookkeeping and results
     int ring_index;
@@ -176,6 +219,7 @@ package tb_top_pkg;
       vote_n = 0;
       vbias = 0;
       group_prbs = 0;
+      foreach (tx_mod[l]) tx_mod[l] = -1;
       reject = 0;
       has_packet = 1;
       exp_code = STATUS_OK;
@@ -201,18 +245,30 @@ package tb_top_pkg;
       return sym_count * prb_count;
     endfunction
 
+    // Layers sent in the LLR packet: the desired ones in interference mode
+    function int out_layers();
+      return (ni > 0) ? ns : nt;
+    endfunction
+
     function int llrs_per_re();
       int count;
       count = 0;
-      for (int l = 0; l < nt; l++) count += bits_of(mod[l]);
+      for (int l = 0; l < out_layers(); l++) count += bits_of(mod[l]);
       return count;
     endfunction
 
+    // Counter levels are i = NI + 1 to NT from the root
     function int t2();
       int sum;
       sum = 0;
-      for (int i = 1; i <= nt; i++) sum += b[i-1] * (nt + 1 - i);
+      for (int i = ni + 1; i <= nt; i++) sum += b[i-1] * (nt + 1 - i);
       return sum;
+    endfunction
+
+    function int symbol_mod(int re, int l);
+      if (re_mod.size() == num_res()) return int'(re_mod[re][2*l+:2]);
+      if (tx_mod[l] >= 0) return tx_mod[l];
+      return mod[l];
     endfunction
 
     function void encode();
@@ -242,13 +298,16 @@ package tb_top_pkg;
       if (nt < 1 || nt > 4) return 1;
       if (ns < 1 || ns > nt) return 1;
       if (ni > 2 || ns + ni != nt) return 1;
-      if (ni > 0) return 1;
+      for (int i = 0; i < ni; i++) if (set_size(cand >> (4 * i)) < 2) return 1;
+      if (ni > 0 && (vote_n < 1 || vote_n > 64)) return 1;
+      if (ni > 0 && (group_prbs < 1 || group_prbs > 273)) return 1;
+      if (ni > 0 && t1 + t2() < 2 * nt) return 1;
       if (sym_first > 13 || sym_count < 1 || sym_count > 14) return 1;
       if (sym_first + sym_count > 14) return 1;
       if (prb_first > 272 || prb_count < 1 || prb_count > 273) return 1;
       if (prb_first + prb_count > 273) return 1;
       if (t1 < nt || t1 > 255) return 1;
-      for (int l = 0; l < nt; l++) if (b[l] < 1 || b[l] > 8) return 1;
+      for (int l = ni; l < nt; l++) if (b[l] < 1 || b[l] > 8) return 1;
       if (llr_scale == 0 || lmax == 0) return 1;
       return 0;
     endfunction
@@ -337,9 +396,11 @@ package tb_top_pkg;
             int unsigned label;
             int unsigned g_i;
             int unsigned g_q;
+            int m;
             real scale;
-            n = mod[l] + 1;
-            label = rng.next32() & ((1 << bits_of(mod[l])) - 1);
+            m = symbol_mod(re, l);
+            n = m + 1;
+            label = rng.next32() & ((1 << bits_of(m)) - 1);
             bits[8*l+:8] = 8'(label);
             g_i = 0;
             g_q = 0;
@@ -347,7 +408,7 @@ package tb_top_pkg;
               g_i |= ((label >> (2 * i)) & 1) << i;
               g_q |= ((label >> (2 * i + 1)) & 1) << i;
             end
-            scale   = 1.0 / $sqrt(mod_energy(mod[l]));
+            scale   = 1.0 / $sqrt(mod_energy(m));
             x_re[l] = real'(axis_value(n, g_i)) * scale;
             x_im[l] = real'(axis_value(n, g_q)) * scale;
           end

@@ -860,6 +860,10 @@ function automatic tb_job load_case(string dir, bit with_ml);
   for (int l = 0; l < MAX_LAYERS; l++) job.b[l] = int'(case_desc[3][8+4*l+:4]);
   job.llr_scale = int'(case_desc[3][31:24]);
   job.lmax = int'(case_desc[4][15:0]);
+  job.cand = int'(case_desc[1][31:24]);
+  job.vote_n = int'(case_desc[4][23:16]);
+  job.vbias = int'(case_desc[4][31:24]);
+  job.group_prbs = int'(case_desc[5][8:0]);
   job.alloc();
   $readmemh({dir, "/chan.hex"}, case_chan, 0, job.num_prbs() * BEATS_PER_PRB - 1);
   $readmemh({dir, "/rx.hex"}, case_rx, 0, job.num_res() - 1);
@@ -981,6 +985,7 @@ endtask
 `include "tb_top_lead.svh"
 `include "tb_top_fuzz.svh"
 `include "tb_top_regs.svh"
+`include "tb_top_intf.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -1021,6 +1026,19 @@ task automatic run_test(string name);
     "fuzz_quick": test_fuzz(150);
     "reg_meet": test_reg_meet();
     "ring_change": test_ring_change();
+    "intf_basic": test_intf_basic();
+    "intf_tie": test_intf_tie();
+    "intf_256_qpsk": test_intf_256_qpsk();
+    "intf_strong": test_intf_strong();
+    "intf_zero_tiny": test_intf_zero_tiny();
+    "intf_two_sets": test_intf_two_sets();
+    "intf_window": test_intf_window();
+    "intf_rerun_cap": test_intf_rerun_cap();
+    "intf_abort_full": test_intf_abort_full();
+    "intf_reset": test_intf_reset();
+    "intf_fields": test_intf_fields();
+    "classifier": test_target_classifier();
+    "intf_symbol": test_target_intf_symbol();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

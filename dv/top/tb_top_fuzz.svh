@@ -1149,19 +1149,22 @@ task automatic test_fuzz(int default_jobs);
   fuzz_wait_rng = new(longint'(fuzz_seed) + 1000);
   // sequence numbers wrap past 65535 early in the run
   next_seq = 65400 + (fuzz_seed % 100);
-  if (max_cycles == 2_000_000) max_cycles = 10_000 + longint'(total) * 6000;
+  if (max_cycles == 2_000_000) max_cycles = 10_000 + longint'(total) * 7000;
   input_timeout = FUZZ_TIMEOUT;
   foreach (fuzz_by_code[c]) fuzz_by_code[c] = 0;
   dsd_model_pkg::dsd_model_reset();
   dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
   fuzz_feed = 1;
   configure();
+  // Jobs cut off by a reset are not checked, so draw until the checked count is reached
   done = 0;
-  while (done < total) begin
+  while (fuzz_checked < total) begin
     int count;
+    int left;
+    left = total - fuzz_checked;
     count = rng.chance(20) ? 1 : rng.range(2, 8);
-    if (count > total - done) count = total - done;
-    fuzz_batch(count, done + count >= total);
+    if (count > left) count = left;
+    fuzz_batch(count, count == left);
     done += count;
   end
   fuzz_progress(1);

@@ -37,7 +37,8 @@ CASES = $(BUILD)/cases
 TARGET_TESTS = \
   target_slot:$(TOP_LIST):+test=slot,+case=$(CASES)/slot \
   target_slot_cap:$(TOP_LIST):+test=slot_cap,+case=$(CASES)/slot_cap \
-  target_ber:$(TOP_LIST):+test=ber,+case=$(CASES)/ber
+  target_ber:$(TOP_LIST):+test=ber,+case=$(CASES)/ber \
+  target_ber_t40:$(TOP_LIST):+test=ber,+case=$(CASES)/ber_t40
 
 # Tests that fail today and are listed as known issues in the README
 KNOWN_ISSUES = target_ber
@@ -66,7 +67,7 @@ test: model-selftest cases
 	SIM_RUN="$(SIM_RUN)" dv/run_tests.sh $(BUILD)/test $(JOBS) "$(KNOWN_ISSUES)" -- \
 	  $(UNIT_TESTS) $(TOP_TESTS) $(TARGET_TESTS)
 
-cases: $(CASES)/slot/.done $(CASES)/slot_cap/.done $(CASES)/ber/.done
+cases: $(CASES)/slot/.done $(CASES)/slot_cap/.done $(CASES)/ber/.done $(CASES)/ber_t40/.done
 
 $(CASES)/%/.done: dv/gen/dsd_cases.py dv/tests/cases/ber_snr.txt
 	python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*

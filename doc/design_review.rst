@@ -4,8 +4,9 @@ Design review
 The plan was reviewed by engineers who had no part in it and who were given
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan and the
-requirements added the cases R2-1 to R2-5, and a review of the specification
-against the requirements added R3-1 to R3-11. Every row names the test or run
+requirements added the cases R2-1 to R2-5, a review of the specification
+against the requirements added R3-1 to R3-11, and a review of the change to
+the ML search metric added R4-1 and R4-3. Every row names the test or run
 that exercises it. Top-level tests are ``+test=NAME`` of ``tb_top``, unit tests
 are the folders of ``dv/unit``.
 
@@ -73,12 +74,30 @@ R3-7  serious  The requirements abandon a branch whose    None: a path at or abo
                metric exceeds Lmax; the plan abandons at  only give an LLR at the clip, so the plan's
                d_ML + Lmax.                               rule never changes an LLR that the thesis
                                                           rule would keep.
-R3-8  minor    The centre clamp to the grid understates   None yet. The BER loss it causes is          ``ber`` (listed in the README)
-               an off-grid centre's metric.               measured and listed.
+R3-8  minor    The centre clamp to the grid understates   The clamp lies four spacings outside the     Model self-test (centres one to four
+               an off-grid centre's metric.               edge points, so a centre outside the grid    spacings out at every modulation),
+                                                          keeps its distance to them.                  ``engine``, ``ber``
 R3-9  minor    ``perm`` is 0 for unused levels, so a      The reorder buffer only maps the NT levels   ``plain_random`` (NT 1 to 4), ``rob``
                naive inverse overwrites layer 0.          in use.
 R3-10 minor    ``s2_cap_hit`` cannot be set while stage 1 None: re-runs in interference mode will     ``engine`` (tasks with a cap below
                and stage 2 keep to T1 and T2.             start stage 2 with less budget.              T1 + T2)
 R3-11 minor    Several register requests that meet had    Added to the interface chapter.              ``job_proc`` covers W1C and same-cycle
                no stated outcome.                                                                      access; the added rows are untested.
+R4-1  serious  A 64-QAM level with r_kk² = 1.25σ²α²       The increment is computed as it stands,      Model self-test (levels just above the
+               passes the ill-conditioning test and has   ((D·w) >> 7) plus the energy table, so it is limit at every modulation with centres
+               c' = 5c, so c = (6, 0) gives c' = (30, 0). never negative. c' only orders the children, far out, every visit checked for a
+               With c' clamped at four spacings the order and its range covers the largest factor that negative increment, and this case),
+               puts (5, 1) ahead of the better (7, 7),    the test lets through.                       ``engine`` (the same level shapes against
+               and an increment taken around c' gives the                                              the model, and a checker that no child
+               child (7, 1) a negative value. Metrics                                                  metric falls below its parent)
+               then fall along a path, and pruning and
+               d_ML go wrong.
+R4-3  serious  An extended alphabet QPSK ∪ 16-QAM with    The energy term and the shifted centre are   Model self-test (the 16-QAM case) and
+               the energy term per grid favours QPSK by   in symbol units, with E_max over the union   ``engine`` (16-QAM levels where only the
+               up to 0.8 LLR per interferer level, and    of the level's modulations, the same for     shifted centre picks the outer point).
+               heads of the two grids compare in the      every candidate.                             The extended alphabet is not built, so
+               wrong order. A shifted centre that mixes                                                the union's E_max is a rule only.
+               grid and symbol units moves the first
+               child (16-QAM, r_kk² = 2σ²α², c = 1.6: 1
+               instead of 3).
 ===== ======== ========================================== ============================================ =========================================

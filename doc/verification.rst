@@ -17,9 +17,11 @@ Layer               Where                           What it checks
 =================== =============================== ==================================================
 Model self-test     ``dv/model/test``               the model against the specification's own facts:
                                                     TS 38.211 constellations (against py3gpp's
-                                                    nrSymbolModulate), exhaustive search over the child
-                                                    sets, T2 bounds, the QR chapter's worked example,
-                                                    framing and erasure rules
+                                                    nrSymbolModulate), the node metric and child order
+                                                    written a second time, exhaustive search over the
+                                                    child sets, floating-point exhaustive ML, directed
+                                                    metric cases, T2 bounds, the QR chapter's worked
+                                                    example, framing and erasure rules
 Unit tests          ``dv/unit/<unit>``              one testbench per unit, random traffic on fixed
                                                     seeds, random backpressure, flush and reset in
                                                     mid-traffic; the QR unit, the engine and the LLR
@@ -51,20 +53,27 @@ Targets
 
 The targets are measured by the top-level testbench and reported as ``RESULT``
 lines. ``make test`` runs them as ``target_slot``, ``target_slot_cap`` and
-``target_ber`` on stimulus that ``dv/gen/dsd_cases.py`` writes.
+``target_ber`` on stimulus that ``dv/gen/dsd_cases.py`` writes, at the default
+budget of T1 = 20 and b = [4 4 4 4]. ``target_ber_t40`` runs the BER test a
+second time on the same REs at T1 = 40 and b = [2 2 2 2], which keeps the cap
+at 60. That setting is not the default, so it does not stand for the target
+and is reported beside it.
 
 =========================================================== =====================================
 Target                                                      Test
 =========================================================== =====================================
 A full 273-PRB slot of four 64-QAM layers at cap 60, sink   ``slot`` (at the 10⁻² BER SNR) and
 stalling 10 %, within 160,000 cycles                        ``slot_cap`` (driven towards the cap)
-20,000 REs of 4x4 16-QAM at the SNR where exhaustive        ``ber``
-max-log ML gives 10⁻² uncoded BER: sign BER at most 1.25
-times that
+20,000 REs of 4x4 16-QAM at the SNR where exhaustive        ``ber`` on ``build/cases/ber``; the
+max-log ML gives 10⁻² uncoded BER: sign BER at most 1.25    same test on ``build/cases/ber_t40``
+times that                                                  at T1 = 40, b = [2 2 2 2]
 =========================================================== =====================================
 
 The SNR of the BER target is found by ``dv/gen/snr_search.py``, whose output is
-committed in ``dv/tests/cases/``.
+committed in ``dv/tests/cases/``. The same BER can be measured on the model
+alone with ``ber_case`` (see the model's README), which also runs the unit
+functions with a larger T1. That separates the cost of the cap from that of
+the metric.
 
 Cover points
 ------------

@@ -14,7 +14,6 @@ using namespace dsd;
 namespace {
 
 constexpr int kDen[4] = {2, 10, 42, 170};  // 1 / α² per modulation
-constexpr int64_t kReachFrac = 1024;
 
 int value_of(int side, int index) { return 2 * index - side + 1; }
 
@@ -61,7 +60,7 @@ Cplx ref_centre(const Task& task, int k, const int* value_re, const int* value_i
     cr -= r.re * value_re[j] - r.im * value_im[j];
     ci -= r.re * value_im[j] + r.im * value_re[j];
   }
-  int64_t reach = (mod_side(task.level_mod[k]) + 8) * kReachFrac;
+  int64_t reach = (mod_side(task.level_mod[k]) + 8) * 1024;
   Cplx c;
   c.re = std::max(std::min(cr, reach - 1), -reach);
   c.im = std::max(std::min(ci, reach - 1), -reach);
@@ -235,7 +234,7 @@ int check_visits(const Task& t, const SearchTrace& tr, const std::string& id) {
   for (const NodeVisit& v : tr.nodes) {
     int mod = t.level_mod[v.level];
     int side = mod_side(mod);
-    int64_t reach = (side + 8) * kReachFrac;
+    int64_t reach = (side + 8) * 1024;
     bool in_clamp = v.centre.re >= -reach && v.centre.re < reach && v.centre.im >= -reach && v.centre.im < reach;
     int64_t inc = ref_increment(v.centre, mod, value_of(side, v.index_re), value_of(side, v.index_im), t.weight[v.level]);
     int64_t expect = std::min<int64_t>(int64_t(v.parent) + inc, kMetricMax);

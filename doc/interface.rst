@@ -232,15 +232,15 @@ Status record
 
 One 16-byte write to descriptor bytes 48 to 63.
 
-===== ============= ==========================================================
-Bits  Field         Meaning
-===== ============= ==========================================================
-[3:0] CODE          Completion code, see below.
-[8]   DONE          Always 1.
-[31:16] SEQ         SEQ of the descriptor.
-[63:32] OUTPUT_RES  REs sent in the job's LLR packet.
-[95:64] ERASED_RES  Of those, REs sent as erasures.
-===== ============= ==========================================================
+======= ============= ==========================================================
+Bits    Field         Meaning
+======= ============= ==========================================================
+[3:0]   CODE          Completion code, see below.
+[8]     DONE          Always 1.
+[31:16] SEQ           SEQ of the descriptor.
+[63:32] OUTPUT_RES    REs sent in the job's LLR packet.
+[95:64] ERASED_RES    Of those, REs sent as erasures.
+======= ============= ==========================================================
 
 ==== ============== ================================================================
 Code Name           Meaning

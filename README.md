@@ -18,6 +18,9 @@ s_axis_rx   -->   (y FIFO) ------------------^    | tags         | erasures     
                                                dsd_rob <------ dsd_llr <----------+
                                                   v
                                               dsd_packer --> m_axis_llr
+
+dsd_health <-- events of the input buffer, QR unit, dispatcher, LLR unit,
+               reorder buffer and job processor; read through dsd_regs
 ```
 
 ## Features
@@ -28,15 +31,22 @@ s_axis_rx   -->   (y FIFO) ------------------^    | tags         | erasures     
 - Channel and received-sample intake on two 128-bit AXI4-Stream slaves, with
   start bits, job sequence numbers on both streams, short, long, stale and
   misframed packets, and an input time-out that ignores the block's own stalls.
+  A 32-beat channel FIFO lets the channel stream lead the samples by two PRBs
+  (the exact bound is in `doc/interface.rst`), and the samples may lead by the
+  256-entry y FIFO.
 - Regularized sorted QR (LDL of the Gram matrix of [H; σI], reciprocal square
   root by digit recurrence), one 4x4 group every 16 cycles, standard and
-  modified ordering, relative ill-conditioning test, saturation flags.
+  modified ordering, relative ill-conditioning test, saturation flags, and a
+  per-level factor r_kk²/(r_kk² − σ²α²) for the search's child order.
 - Rotation of four REs per group, tag allocation in RE order, RE store and
   dispatcher with an erasure bypass.
 - 16 engines, each with four contexts on one node pipeline: stage-1
   Schnorr-Euchner search up to 256-QAM with the cap T1, stage-2 counter paths
   with a ranker beside the pipeline, pruning at d_ML + Lmax, and the budget
-  T1 + T2 per RE.
+  T1 + T2 per RE. The search minimises the ML metric ‖y − Hs‖²/σ²: the
+  regularized triangle's bias towards inner points is taken out by a per-point
+  energy term, children are ordered around the shifted centre, and the centre
+  is clamped four spacings outside the grid (`doc/detection.rst`).
 - LLR unit (max-log, clip to Lmax in LLR units, output scale, saturation to
   1..127 with the stage-1 sign), 128-entry reorder buffer with generation bits
   and abort flush, and an output packer with TKEEP, TUSER erasure mask and
@@ -44,10 +54,16 @@ s_axis_rx   -->   (y FIFO) ------------------^    | tags         | erasures     
 - Erasures, status codes and a drained pipeline for σ² = 0, saturated PRBs,
   ill-conditioned groups, saturated arithmetic, bad packets, bus errors and
   aborts.
+- Health counters (`dsd_health`): cap hits, prunes, counter paths below the
+  stage-1 metric, LLR saturations, ill-conditioned groups, zero-noise and
+  saturated PRBs, numeric and other erasures, detected REs, node visits and
+  jobs by status code, 32-bit saturating, cleared by COUNTER_CTRL.
 
-Not built yet: interference mode (the classifier; descriptors with NI > 0 are
-rejected with FIELD_ERROR) and the health counters (their register window
-reads zero).
+Not built yet: interference mode. Its rules are specified in full
+(`doc/detection.rst`, "Interference mode", `doc/qr.rst`, "Interferer columns",
+`doc/design.rst`, "Classification"), but descriptors with NI > 0 are rejected
+with FIELD_ERROR, and the interference counters (votes, re-runs, resumes,
+dropped levels) read zero.
 
 ## Documents
 
@@ -74,6 +90,7 @@ installing what it needs. The tool commands are kept in `tools/` (see
 | `make test` | unit and top-level testbenches in the simulator |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their unit tests, and the eqy jobs of `dv/mutants/eqy` for survivors |
 | `make formal` | SymbiYosys proofs of `dv/formal` (outside CI) |
+| `make fuzz` | 2,000 fuzzed jobs checked against the model (outside CI; `fuzz_quick`, 150 jobs, runs in `make test`) |
 | `make synth`, `make synth-engine` | synthesis of the whole design or of one engine, with hold checked after it (outside CI) |
 
 `make test` runs the model's self-test, every unit test from a random initial
@@ -91,54 +108,60 @@ corner for hold.
 | result | target | measured | make target |
 |---|---|---|---|
 | full 273-PRB slot, four 64-QAM layers, cap 60, sink stalling 10 %, at the 10⁻² BER SNR | 160,000 cycles | 157,691 cycles | `make test` (`target_slot`) |
-| the same slot driven towards the cap (35,069 of 38,038 detected REs at the cap, mean 59.5 visits) | 160,000 cycles | 157,701 cycles | `make test` (`target_slot_cap`) |
-| sign BER on 20,160 REs of 4x4 16-QAM at 18.89 dB, against exhaustive max-log ML (9.741e-3) | at most 1.25 times | 1.477 times (1.439e-2), missed | `make test` (`target_ber`) |
+| the same slot driven towards the cap (37,964 of 38,038 detected REs at the cap, mean 59.99 visits) | 160,000 cycles | 157,696 cycles | `make test` (`target_slot_cap`) |
+| sign BER on 20,160 REs of 4x4 16-QAM at 18.89 dB, defaults T1 = 20, b = [4 4 4 4], against exhaustive max-log ML (9.741e-3) | at most 1.25 times | 1.420 times (1.383e-2), missed | `make test` (`target_ber`) |
+| the same REs at T1 = 40, b = [2 2 2 2] (cap 60, not the default setting) | at most 1.25 times | 1.053 times (1.026e-2) | `make test` (`target_ber_t40`) |
+| fuzzed jobs checked against the model (seed 1; 2,010 drawn, 34 cut off by resets and not checked) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
-| node visits per busy engine cycle, random load / cap-60 load | 1 | 0.916 / 0.952 | `make test` (`engine`) |
+| node visits per busy engine cycle, random load / cap-60 load | 1 | 0.954 / 0.964 | `make test` (`engine`) |
 | issue slots beyond the visits of any RE | at most 2 | 2 | `make test` (`engine`) |
-| one engine: cells, setup slack at 3.125 ns, hold slack | met | 38,844 cells, +30.9 ps, +18.2 ps | `make synth-engine` |
-| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 857,719 cells, −120.7 ps (missed), −11.5 ps before hold repair | `make synth` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 25 killed, M06 and M08 proved equivalent with eqy, M20 and M30 waived, M28 without a finished proof | `make mutants` |
+| one engine: cells, setup slack at 3.125 ns, hold slack | met | 56,468 cells, +13.1 ps, +16.8 ps | `make synth-engine` |
+| QR unit alone: cells, setup slack, hold slack | met | 160,919 cells, +57.3 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
+| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,184,465 cells, −64.3 ps (missed), −11.5 ps before hold repair | `make synth` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 33 rows (30 drawn across the units, 3 for the health counters): 28 killed, M06 and M08 proved equivalent with eqy, M20 and M30 waived, M28 without a finished proof | `make mutants` |
 | formal proofs of the reorder buffer, FIFO and packer | all proved | 7 of 7 proved | `make formal` |
 
 A whole CI run (`.ci/run`, which installs what it needs and then runs
-`make lint elab test mutants`) took 3 minutes 22 seconds on 8 cores.
+`make lint elab test mutants`) took 7 minutes 39 seconds on 8 cores while other simulations and synthesis ran on the same machine.
 
 ## Known issues
 
-- The BER target is missed: 1.477 times the exhaustive ML BER against at most
-  1.25 (`target_ber`, listed in `KNOWN_ISSUES` of the Makefile, so it does not
-  fail the run). The RTL matches the model byte for byte there, so the loss is
-  in the specified algorithm. Measured on the model with the same REs: the
-  stage-1 cap T1 = 20 costs about 0.26 of the ratio (1.22 without a cap), the
-  σ²|x|² bias of the regularized metric about 0.19, and the centre clamp to
-  the grid about 0.03. T1 = 40 with b = [2 2 2 2] gives about 1.24 on the
-  model; this was not run on the RTL. Letting a counter path that beats the
-  stage-1 metric take over the decision would close the gap, but it breaks
-  the requirement that every LLR keeps the stage-1 sign.
-- Setup timing is not closed for the whole design: a worst setup slack of −120.7 ps (total −5.1 ns) at the slow
-  corner before layout. The worst paths are the one-bit-per-cycle reciprocal
-  square root recurrence and a multiply in the QR scale stage, and engine
-  stage-2 paths that pass alone (+30.9 ps) but miss in the whole design. Hold
-  is negative before hold repair. Place and route, equivalence of the routed
+- The BER target is missed at the default setting: 1.420 times the exhaustive
+  ML BER against at most 1.25 (`target_ber`, listed in `KNOWN_ISSUES` of the
+  Makefile, so it does not fail the run). The RTL matches the model byte for
+  byte there, so the loss is in the specified algorithm. With the ML metric the
+  regularization bias and the centre clamp are gone, and the rest is the
+  stage-1 cap: measured on the model with the same REs (`dv/model/test/ber_case.cpp`),
+  T1 = 20 gives 1.420 (8.3 % of the REs hit the cap), T1 = 30 gives 1.118,
+  T1 = 40 gives 1.053 and T1 = 60 gives 1.008. At T1 = 40, b = [2 2 2 2] (also
+  cap 60) the RTL measures 1.053 (`target_ber_t40`). The ML search needs more
+  stage-1 visits than the regularized one (mean 10.6 against 9.1 uncapped), so
+  the cap costs more than before.
+- Setup timing is not closed for the whole design: a worst setup slack of
+  −64.3 ps (total −1.2 ns) at the slow corner before layout, on engine paths
+  from the context's side registers into the node ring (`make synth`). One
+  engine alone meets by +13.1 ps. The QR unit's reciprocal square root and
+  multiply paths, which missed before, now meet (+57.3 ps alone). Hold is
+  negative before hold repair. Place and route, equivalence of the routed
   netlist and the gate-level test have not been run.
-- The packer alone misses setup by 145 ps on its input-to-count path
-  (`make synth-unit UNIT=dsd_packer`); the path passes in the whole design.
-- `target_slot_cap` cannot put every RE at the cap: the regularized search
-  ends early at low SNR. The closest stimulus found puts 35,069 of 38,038
-  detected REs at the cap (mean 59.5 of 60 visits).
-- The channel stream can lead the received samples by only about one group,
-  because a group leaves the input buffer only once its samples are in. A
-  sender that finishes the channel packet before it starts the sample packet
-  stalls until INPUT_TIMEOUT.
+- The engine's first pipeline stage sums two 16 by 16 products (t_re·w and
+  t_im·w) beside each other, which goes beyond the rule of one multiply and one
+  add per metric stage.
+- `target_slot_cap` cannot put every RE at the cap: the search ends early for
+  some REs even at low SNR. The stimulus puts 37,964 of 38,038 detected REs at
+  the cap (mean 59.99 of 60 visits).
 - After a failed status write, the jobs behind it in the table run again once
-  the ring is restarted, so their packets must be sent again.
-- Interference mode and the classifier are not built. The thesis puts the
-  desired layers in the first levels from the root, the plan at the leaf; this
-  is settled before the classifier is built. With modified ordering a tiny
-  interferer column after a huge desired one is not erased by the QR unit's
-  saturation flags.
-- The health counters are not built.
+  the ring is restarted, so their packets must be sent again. The fuzz test
+  injects status-write errors only on the last job of a batch, so this case is
+  not fuzzed.
+- The channel lead stops at the end of a job: the next job's channel packet
+  waits with the sender until the current job's input has ended, apart from
+  its first beat.
+- Interference mode is not built (see Features); its rules are specified and
+  descriptors with NI > 0 are rejected.
+- The fuzz test checks jobs that a reset cuts off by no rule, and it declares
+  an input time-out to the model only for the job it stalls on purpose, so a
+  lost TLAST is drawn only when another job follows.
 - Line and branch coverage is not measured yet, and the formal proofs run
   outside the CI targets (`make formal`, about 15 minutes).
 - Mutant M28 (a `<` made `<=` in a minimum of the QR scale stage) survives,
@@ -152,3 +175,6 @@ A whole CI run (`.ci/run`, which installs what it needs and then runs
   the dispatcher's checker, which was an immediate assertion at the time; the
   check is now a clocked assertion and the Verilator run has not been
   repeated. `make test` runs in the simulator of `tools/`.
+- The model's check of the QR weights against floating point (2 % tolerance)
+  fails on seeds 3 and 4 with errors up to 6 % at the root level; `make test`
+  runs seed 1.

@@ -46,6 +46,7 @@ TARGET_TESTS = \
   target_slot:$(TOP_LIST):+test=slot,+case=$(CASES)/slot \
   target_slot_cap:$(TOP_LIST):+test=slot_cap,+case=$(CASES)/slot_cap \
   target_ber:$(TOP_LIST):+test=ber,+case=$(CASES)/ber \
+  target_ber_t40:$(TOP_LIST):+test=ber,+case=$(CASES)/ber_t40 \
   target_classifier:$(TOP_LIST):+test=classifier,+case=$(CASES)/classifier \
   target_intf_symbol:$(TOP_LIST):+test=intf_symbol,+case=$(CASES)/intf_symbol
 
@@ -76,7 +77,7 @@ test: model-selftest cases
 	SIM_RUN="$(SIM_RUN)" dv/run_tests.sh $(BUILD)/test $(JOBS) "$(KNOWN_ISSUES)" -- \
 	  $(UNIT_TESTS) $(TOP_TESTS) $(TARGET_TESTS)
 
-cases: $(CASES)/slot/.done $(CASES)/slot_cap/.done $(CASES)/ber/.done \
+cases: $(CASES)/slot/.done $(CASES)/slot_cap/.done $(CASES)/ber/.done $(CASES)/ber_t40/.done \
   $(CASES)/classifier/.done $(CASES)/intf_symbol/.done
 
 $(CASES)/%/.done: dv/gen/dsd_cases.py dv/tests/cases/ber_snr.txt

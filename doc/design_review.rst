@@ -77,32 +77,47 @@ R3-4  serious  A sender that finishes the channel packet  A channel FIFO lets th
 R3-5  serious  A job whose packet stalls for good holds   A time-out or a newer sequence number ends   ``input_timeout``, ``input_buf``
                the next job's input forever.              the job's input at once, and a second
                                                           expiry gives a drain up.
-R3-6  serious  The thesis puts the desired layers in the  None yet: interference mode is not built,    Every interference test, against the
-               first levels from the root; the plan puts  and the choice is settled before it is.      model's level order (desired layers at
-               them at the leaf.                                                                       levels 0 to NS-1)
+R3-6  serious  The thesis puts the desired layers in the  Settled: the desired layers take levels 0    Every interference test, against the
+               first levels from the root; the plan puts  to NS-1 at the leaf side, which is the       model's level order (desired layers at
+               them at the leaf.                          column order of the thesis's modified SQRD   levels 0 to NS-1)
+                                                          (detection chapter, "Levels and grids").
 R3-7  serious  The requirements abandon a branch whose    None: a path at or above d_ML + Lmax can     ``engine`` (pruned and unpruned runs)
                metric exceeds Lmax; the plan abandons at  only give an LLR at the clip, so the plan's
                d_ML + Lmax.                               rule never changes an LLR that the thesis
                                                           rule would keep.
-R3-8  minor    The centre clamp to the grid understates   None yet. The BER loss it causes is          ``ber`` (listed in the README)
-               an off-grid centre's metric.               measured and listed.
+R3-8  minor    The centre clamp to the grid understates   The clamp lies four spacings outside the     Model self-test (centres one to four
+               an off-grid centre's metric.               edge points, so a centre outside the grid    spacings out at every modulation),
+                                                          keeps its distance to them.                  ``engine``, ``ber``
 R3-9  minor    ``perm`` is 0 for unused levels, so a      The reorder buffer only maps the NT levels   ``plain_random`` (NT 1 to 4), ``rob``
                naive inverse overwrites layer 0.          in use.
 R3-10 minor    ``s2_cap_hit`` cannot be set while stage 1 None: re-runs in interference mode will      ``engine`` (tasks with a cap below
                and stage 2 keep to T1 and T2.             start stage 2 with less budget.              T1 + T2)
 R3-11 minor    Several register requests that meet had    Added to the interface chapter.              ``reg_meet`` (every row but COUNTER_CTRL
                no stated outcome.                                                                      CLEAR, each meeting shown in the port
-                                                                                                       trace), ``job_proc``. ABORT in the cycle
-                                                                                                       of the last status acknowledge fails, a
-                                                                                                       known issue.
-R4-2  serious  NS = NI = 2 with one interferer's column   Only desired levels erase their group. An    ``intf_zero_tiny`` (desired LLRs against
-               zero (a neighbour's partial allocation):   interferer level that fails the test is      the model, no RE erased), ``intf_window``
-               the relative test erases the whole group   dropped (symbol 0, no visit), abstains from
-               although the desired layers are at 20 dB.  its vote and counts in DROPPED_LEVELS.
-R4-3  serious  An extended QPSK ∪ 16-QAM level with an    The energy term and the shifted centre are   ``target_classifier`` (model against
-               energy constant per grid favours QPSK by   taken in symbol units, with E_max over the   floating-point extended-alphabet ML and
-               up to 0.8 LLR, and the heads of different  level's whole alphabet and one shifted       the vote), ``intf_two_sets``,
-               grids come out in the wrong order.         centre for every candidate.                  ``intf_256_qpsk``
+                                                                                                       trace), ``counters`` (CLEAR), ``job_proc``
+                                                                                                       (ABORT at the last status acknowledge)
+R4-1  serious  A 64-QAM level with r_kk² = 1.25σ²α²       The increment is computed as it stands,      Model self-test (levels just above the
+               passes the ill-conditioning test and has   ((D·w) >> 7) plus the energy table, so it is limit at every modulation with centres
+               c' = 5c, so c = (6, 0) gives c' = (30, 0). never negative. c' only orders the children, far out, every visit checked for a
+               With c' clamped at four spacings the order and its range covers the largest factor that negative increment, and this case),
+               puts (5, 1) ahead of the better (7, 7),    the test lets through.                       ``engine`` (the same level shapes against
+               and an increment taken around c' gives the                                              the model, and a checker that no child
+               child (7, 1) a negative value. Metrics                                                  metric falls below its parent)
+               then fall along a path, and pruning and
+               d_ML go wrong.
+R4-2  serious  NS = 2, NI = 2, the second interferer's    The ill-conditioning erasure applies to      ``intf_zero_tiny`` (desired LLRs against
+               column zero on some PRBs: the relative     desired levels only. A failing interferer    the model, no RE erased), ``intf_window``,
+               test erases the whole group although the   level is dropped (symbol 0, no visits, no    ``qr`` (zero and tiny interferer columns)
+               desired layers are at 20 dB, and without   energy term), its REs abstain from that
+               the erasure the level factor is infinite.  interferer's vote, and it is counted.
+R4-3  serious  An extended alphabet QPSK ∪ 16-QAM with    The energy term and the shifted centre are   Model self-test (the 16-QAM case, and
+               the energy term per grid favours QPSK by   in symbol units, with E_max over the union   QPSK ∪ 16-QAM ∪ 64-QAM against exhaustive
+               up to 0.8 LLR per interferer level, and    of the level's modulations, the same for     search), ``engine`` (every union),
+               heads of the two grids compare in the      every candidate.                             ``target_classifier``, ``intf_two_sets``,
+               wrong order. A shifted centre that mixes                                                ``intf_256_qpsk``
+               grid and symbol units moves the first
+               child (16-QAM, r_kk² = 2σ²α², c = 1.6: 1
+               instead of 3).
 R4-4  serious  With the channel stream a packet ahead,    None: both start beats already carry the job ``input_buf`` (abort with lead, lead
                job B's channel start beat is already      sequence number, so B's packets are older    time-out stale), ``lead_abort_stale``,
                taken while the y stream is still in job   than C's and are dropped as stale. The flush ``lead_timeout_stale``

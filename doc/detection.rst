@@ -101,7 +101,7 @@ Energy term. For a point with axis indices a_re and a_im,
 (α is the modulation's normalisation, 1/√2, 1/√10, 1/√42 and 1/√170).
 
 ======== =================================================================
-|v(a)|   ε for QPSK, 16-QAM, 64-QAM, 256-QAM
+\|v(a)\| ε for QPSK, 16-QAM, 64-QAM, 256-QAM
 ======== =================================================================
 1        0, 51, 73, 84
 3        -, 0, 61, 81

@@ -167,7 +167,8 @@ Triangle and weights
     The shift amount always lies between 5 and 46. A weight held at 65535 is not an
     erasure, because at that SNR the LLRs clip anyway. ``weight[k] = 0`` for
     k ≥ n.
-14a. Level factor. With p = perm[k] and g[p][p] the pivot value of step 7,
+
+    Step 14a, level factor. With p = perm[k] and g[p][p] the pivot value of step 7,
     ``δ_k = g[p][p] - v̂[p]``, which is r_kk² - σ²α² in the units of g. When
     δ_k ≥ 1, ``(m_δ, e_δ) = norm(δ_k)``, ``q_δ = recip(m_δ)`` and
     ``factor[k] = min(rnd(d_k · q_δ, 20 + e_δ), 65535)``, which is

@@ -4,7 +4,9 @@ Doune-SD is a soft-output MIMO detector for a 5G NR user-equipment modem. It
 detects up to four layers from four receive antennas, in QPSK, 16-QAM, 64-QAM
 or 256-QAM, with the two-stage modified repeated tree search of the thesis
 "Low-Complexity Soft-Output Sphere Decoding with Modified Repeated Tree Search
-Strategy" (chapter 3), and delivers 8-bit max-log LLRs in RE order. Every RE
+Strategy" (chapters 3 and 4), and delivers 8-bit max-log LLRs in RE order. Up
+to two co-scheduled interfering layers of unknown modulation are classified by
+a biased vote over the first REs of each group and searched with it. Every RE
 has a hard node budget of T1 + T2 visits, so the slot deadline never depends on
 the channel. The design is synchronous SystemVerilog on one 320 MHz clock,
 aimed at ASAP7.
@@ -13,14 +15,17 @@ aimed at ASAP7.
 AXI4-Lite --> dsd_regs <--> dsd_job_proc <--> AXI4 master (descriptor ring, status)
                                  | job table (2 slots)
 s_axis_chan --> dsd_input_buf --> dsd_qr --> dsd_rotate --> dsd_dispatch --> 16 x dsd_engine
-s_axis_rx   -->   (y FIFO) ------------------^    | tags         | erasures       | results
-                                                  v              v                v
-                                               dsd_rob <------ dsd_llr <----------+
+s_axis_rx   -->   (y FIFO) ------------------^    | tags       |       ^          |        |
+                                                  |  erasures  |       | re-runs, | results| park
+                                                  |            |       | decisions|        | records
+                                                  |            |       +--- dsd_classifier <+
+                                                  v            v                  v
+                                               dsd_rob <---- dsd_llr <------------+
                                                   v
                                               dsd_packer --> m_axis_llr
 
-dsd_health <-- events of the input buffer, QR unit, dispatcher, LLR unit,
-               reorder buffer and job processor; read through dsd_regs
+dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
+               LLR unit, reorder buffer and job processor; read through dsd_regs
 ```
 
 ## Features
@@ -54,16 +59,21 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, LLR unit,
 - Erasures, status codes and a drained pipeline for σ² = 0, saturated PRBs,
   ill-conditioned groups, saturated arithmetic, bad packets, bus errors and
   aborts.
+- Interference mode (NS desired layers and NI = 1 or 2 interferers with two to
+  four candidate modulations each): interferer columns folded by their finest
+  candidate, interferer levels below the noise dropped instead of erasing the
+  group, an extended-alphabet stage 1 with one enumerator per candidate for
+  the first N REs of every group of G PRBs, a classifier (`dsd_classifier`)
+  with a park table, the biased vote and a re-run queue, resumed or re-run
+  window REs within the same node budget, later REs held in the RE store until
+  their group's decision and dispatched by readiness, and LLRs of the desired
+  layers only (`doc/detection.rst`, "Interference mode", `doc/design.rst`,
+  "Classification").
 - Health counters (`dsd_health`): cap hits, prunes, counter paths below the
   stage-1 metric, LLR saturations, ill-conditioned groups, zero-noise and
-  saturated PRBs, numeric and other erasures, detected REs, node visits and
-  jobs by status code, 32-bit saturating, cleared by COUNTER_CTRL.
-
-Not built yet: interference mode. Its rules are specified in full
-(`doc/detection.rst`, "Interference mode", `doc/qr.rst`, "Interferer columns",
-`doc/design.rst`, "Classification"), but descriptors with NI > 0 are rejected
-with FIELD_ERROR, and the interference counters (votes, re-runs, resumes,
-dropped levels) read zero.
+  saturated PRBs, numeric and other erasures, detected REs, node visits, jobs
+  by status code, votes per interferer and modulation, re-runs, resumes and
+  dropped interferer levels, 32-bit saturating, cleared by COUNTER_CTRL.
 
 ## Documents
 
@@ -111,14 +121,17 @@ corner for hold.
 | the same slot driven towards the cap (37,964 of 38,038 detected REs at the cap, mean 59.99 visits) | 160,000 cycles | 157,696 cycles | `make test` (`target_slot_cap`) |
 | sign BER on 20,160 REs of 4x4 16-QAM at 18.89 dB, defaults T1 = 20, b = [4 4 4 4], against exhaustive max-log ML (9.741e-3) | at most 1.25 times | 1.420 times (1.383e-2), missed | `make test` (`target_ber`) |
 | the same REs at T1 = 40, b = [2 2 2 2] (cap 60, not the default setting) | at most 1.25 times | 1.053 times (1.026e-2) | `make test` (`target_ber_t40`) |
+| classifier decisions (N = 16, VBIAS = 6, NS = NI = 2, desired 16-QAM, interferers QPSK or 16-QAM, 16 to 19 dB, 1,096 groups) equal to the floating-point extended-alphabet ML vote | at least 99 % | 99.09 % (1,086 groups) | `make test` (`target_classifier`) |
+| one 273-PRB symbol in interference mode, NS = NI = 2, T1 = 20, b = [4 4 4 4] (3,276 REs, cap 32) | none promised | 13,529 cycles | `make test` (`target_intf_symbol`) |
 | fuzzed jobs checked against the model (seed 1; 2,010 drawn, 34 cut off by resets and not checked) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
 | node visits per busy engine cycle, random load / cap-60 load | 1 | 0.954 / 0.964 | `make test` (`engine`) |
 | issue slots beyond the visits of any RE | at most 2 | 2 | `make test` (`engine`) |
-| one engine: cells, setup slack at 3.125 ns, hold slack | met | 56,468 cells, +13.1 ps, +16.8 ps | `make synth-engine` |
-| QR unit alone: cells, setup slack, hold slack | met | 160,919 cells, +57.3 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
-| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,184,465 cells, −64.3 ps (missed), −11.5 ps before hold repair | `make synth` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 33 rows (30 drawn across the units, 3 for the health counters): 28 killed, M06 and M08 proved equivalent with eqy, M20 and M30 waived, M28 without a finished proof | `make mutants` |
+| one engine: cells, setup slack at 3.125 ns, hold slack | met | 82,541 cells, +37.6 ps, +18.2 ps | `make synth-engine` |
+| QR unit alone: setup slack, hold slack | met | +159.8 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
+| classifier alone: cells, setup slack, hold slack | met | 10,299 cells, +226.4 ps, −11.4 ps before hold repair | `make synth-unit UNIT=dsd_classifier` |
+| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,624,716 cells, −179.8 ps (missed), −11.5 ps before hold repair | `make synth` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 36 rows (30 drawn across the units, one of them later replaced because its line was gone, 3 for the health counters and 3 for the classifier): 31 killed, M06 and M08 proved equivalent with eqy, M20 and M30 waived, M28 without a finished proof | `make mutants` |
 | formal proofs of the reorder buffer, FIFO and packer | all proved | 7 of 7 proved | `make formal` |
 
 A whole CI run (`.ci/run`, which installs what it needs and then runs
@@ -138,15 +151,19 @@ A whole CI run (`.ci/run`, which installs what it needs and then runs
   stage-1 visits than the regularized one (mean 10.6 against 9.1 uncapped), so
   the cap costs more than before.
 - Setup timing is not closed for the whole design: a worst setup slack of
-  −64.3 ps (total −1.2 ns) at the slow corner before layout, on engine paths
-  from the context's side registers into the node ring (`make synth`). One
-  engine alone meets by +13.1 ps. The QR unit's reciprocal square root and
-  multiply paths, which missed before, now meet (+57.3 ps alone). Hold is
-  negative before hold repair. Place and route, equivalence of the routed
-  netlist and the gate-level test have not been run.
-- The engine's first pipeline stage sums two 16 by 16 products (t_re·w and
-  t_im·w) beside each other, which goes beyond the rule of one multiply and one
-  add per metric stage.
+  −179.8 ps (total −5.5 ns) at the slow corner before layout, on engine paths
+  between the node ring and the context's side registers (`make synth`). One
+  engine alone meets by +37.6 ps, and every other unit alone meets. Without
+  the extended alphabet the whole design reached −64.3 ps with the same flow,
+  and the QR unit's reciprocal square root and multiply paths that missed
+  before now meet. The engine grew by about 45 % for the ML metric and by
+  about 48 % more for the extended alphabet. Hold is negative before hold
+  repair. Place and route, equivalence of the routed netlist and the
+  gate-level test have not been run.
+- On one engine path of stage 3 a short subtract, a square and the sum of the
+  distance follow each other, which goes beyond the rule of one multiply and
+  one add per metric stage. A variant that moves the sum into the next stage
+  keeps the rule but measured −144.7 ps on one engine.
 - `target_slot_cap` cannot put every RE at the cap: the search ends early for
   some REs even at low SNR. The stimulus puts 37,964 of 38,038 detected REs at
   the cap (mean 59.99 of 60 visits).
@@ -157,8 +174,21 @@ A whole CI run (`.ci/run`, which installs what it needs and then runs
 - The channel lead stops at the end of a job: the next job's channel packet
   waits with the sender until the current job's input has ended, apart from
   its first beat.
-- Interference mode is not built (see Features); its rules are specified and
-  descriptors with NI > 0 are rejected.
+- The classifier target passes with little margin: 1,086 of 1,096 groups
+  agree with the floating-point rule against at least 1,086 required. On the
+  model with T1 = 255 the same groups agree at 99.91 %, so the stage-1 cap
+  causes most of the disagreement. On random extended-alphabet levels the
+  fixed-point search picks another point than floating-point ML for 26 of 850
+  REs (worst 0.47 LLR), because the axis terms' resolution decides between
+  close points of different candidates.
+- Interference mode has no throughput figure. `intf_abort_full` shows parked
+  REs at the abort only as a lower bound from the counters, and held REs are
+  not visible at the ports. The top-level prediction for interference jobs
+  and the job-level model share the model's engine, so the extended search
+  rests on the model's self-test. The fuzz test draws few valid interference
+  descriptors (4 in `fuzz_quick`).
+- Votes, re-runs and resumes reach their counters one cycle later than the
+  other events (interface chapter, "Health counters").
 - The fuzz test checks jobs that a reset cuts off by no rule, and it declares
   an input time-out to the model only for the job it stalls on purpose, so a
   lost TLAST is drawn only when another job follows.

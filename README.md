@@ -130,12 +130,12 @@ corner for hold.
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 82,541 cells, +37.6 ps, +18.2 ps | `make synth-engine` |
 | QR unit alone: setup slack, hold slack | met | +159.8 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | classifier alone: cells, setup slack, hold slack | met | 10,299 cells, +226.4 ps, −11.4 ps before hold repair | `make synth-unit UNIT=dsd_classifier` |
-| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,624,716 cells, −179.8 ps (missed), −11.5 ps before hold repair | `make synth` |
+| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,625,219 cells, −296.6 ps (missed), −11.5 ps before hold repair | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 36 rows (30 drawn across the units, one of them later replaced because its line was gone, 3 for the health counters and 3 for the classifier): 31 killed, M06 and M08 proved equivalent with eqy, M20 and M30 waived, M28 without a finished proof | `make mutants` |
 | formal proofs of the reorder buffer, FIFO and packer | all proved | 7 of 7 proved | `make formal` |
 
 A whole CI run (`.ci/run`, which installs what it needs and then runs
-`make lint elab test mutants`) took 7 minutes 39 seconds on 8 cores while other simulations and synthesis ran on the same machine.
+`make lint elab test mutants`) took 9 minutes 40 seconds on 8 cores while a synthesis run shared the machine.
 
 ## Known issues
 
@@ -151,8 +151,11 @@ A whole CI run (`.ci/run`, which installs what it needs and then runs
   stage-1 visits than the regularized one (mean 10.6 against 9.1 uncapped), so
   the cap costs more than before.
 - Setup timing is not closed for the whole design: a worst setup slack of
-  −179.8 ps (total −5.5 ns) at the slow corner before layout, on engine paths
-  between the node ring and the context's side registers (`make synth`). One
+  −296.6 ps (total −17.5 ns) at the slow corner before layout, on engine paths
+  from the context's side registers into the node ring (`make synth`). A run
+  on the same design before the last changes to the LLR unit, reorder buffer
+  and packer gave −179.8 ps, and the engine's designers saw single paths move
+  by about 110 ps between equivalent rewrites, so the figure is noisy. One
   engine alone meets by +37.6 ps, and every other unit alone meets. Without
   the extended alphabet the whole design reached −64.3 ps with the same flow,
   and the QR unit's reciprocal square root and multiply paths that missed

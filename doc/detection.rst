@@ -363,7 +363,10 @@ row pointers. Per axis, the plain steps change as follows.
    from c'_m with L = L_m.
 2. The zigzag goes up first when ``c' >= X(a0)``, in the level's units.
 3. The order terms are in the level's units:
-   ``t' = min(floor((c' - X(a))² / 2^16), 2^22 - 1)``.
+   ``t' = min(floor((c' - X(a))² / 2^16), 2^22 - 1)``. Because a0 and the
+   zigzag come from the mapped centre, these terms can decrease along the axis
+   list of a candidate other than the grid's own modulation. The enumerator
+   still follows the steps as written.
 
 ========== ========== ========
 Grid M     m          μ

@@ -125,7 +125,7 @@ corner for hold.
 | one 273-PRB symbol in interference mode, NS = NI = 2, T1 = 20, b = [4 4 4 4] (3,276 REs, cap 32) | none promised | 13,529 cycles | `make test` (`target_intf_symbol`) |
 | fuzzed jobs checked against the model (seed 1; 2,010 drawn, 34 cut off by resets and not checked) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
-| node visits per busy engine cycle, random load / cap-60 load | 1 | 0.954 / 0.964 | `make test` (`engine`) |
+| node visits per busy engine cycle, random load / cap-60 load | 1 | 0.954 / 0.963 | `make test` (`engine`) |
 | issue slots beyond the visits of any RE | at most 2 | 2 | `make test` (`engine`) |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 82,541 cells, +37.6 ps, +18.2 ps | `make synth-engine` |
 | QR unit alone: setup slack, hold slack | met | +159.8 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
@@ -184,7 +184,8 @@ A whole CI run (`.ci/run`, which installs what it needs and then runs
   fixed-point search picks another point than floating-point ML for 26 of 850
   REs (worst 0.47 LLR), because the axis terms' resolution decides between
   close points of different candidates.
-- Interference mode has no throughput figure. `intf_abort_full` shows parked
+- Interference mode has no throughput target, so one symbol is only measured
+  (`target_intf_symbol`). `intf_abort_full` shows parked
   REs at the abort only as a lower bound from the counters, and held REs are
   not visible at the ports. The top-level prediction for interference jobs
   and the job-level model share the model's engine, so the extended search
@@ -192,6 +193,10 @@ A whole CI run (`.ci/run`, which installs what it needs and then runs
   descriptors (4 in `fuzz_quick`).
 - Votes, re-runs and resumes reach their counters one cycle later than the
   other events (interface chapter, "Health counters").
+- The QR unit's test does not reach a dropped interferer row whose forward
+  substitution saturates, so a fault that lets such a row set ERASE_NUMERIC
+  is not caught. A search of 200,000 random groups on the model found no such
+  case, which does not prove that it cannot occur.
 - The fuzz test checks jobs that a reset cuts off by no rule, and it declares
   an input time-out to the model only for the job it stalls on purpose, so a
   lost TLAST is drawn only when another job follows.

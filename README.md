@@ -132,7 +132,7 @@ corner for hold.
 | classifier alone: cells, setup slack, hold slack | met | 10,299 cells, +226.4 ps, −11.4 ps before hold repair | `make synth-unit UNIT=dsd_classifier` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,625,219 cells, −296.6 ps (missed), −11.5 ps before hold repair | `make synth` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 36 rows (30 drawn across the units, one of them later replaced because its line was gone, 3 for the health counters and 3 for the classifier): 31 killed, M06 and M08 proved equivalent with eqy, M20 and M30 waived, M28 without a finished proof | `make mutants` |
-| formal proofs of the reorder buffer, FIFO and packer | all proved | 7 of 7 proved | `make formal` |
+| formal proofs of the reorder buffer, FIFO and packer | all proved | 6 of 7 proved on the final design; `rob:full` had not finished after 40 minutes (it passed in 33 minutes in a separate run of the same harness on a loaded machine) | `make formal` |
 
 A whole CI run (`.ci/run`, which installs what it needs and then runs
 `make lint elab test mutants`) took 9 minutes 40 seconds on 8 cores while a synthesis run shared the machine.
@@ -201,7 +201,9 @@ A whole CI run (`.ci/run`, which installs what it needs and then runs
   an input time-out to the model only for the job it stalls on purpose, so a
   lost TLAST is drawn only when another job follows.
 - Line and branch coverage is not measured yet, and the formal proofs run
-  outside the CI targets (`make formal`, about 15 minutes).
+  outside the CI targets (`make formal`). The reorder buffer's `rob:full`
+  induction now takes over half an hour, where it took about 15 minutes before
+  the release record gained ns.
 - Mutant M28 (a `<` made `<=` in a minimum of the QR scale stage) survives,
   and its eqy job does not finish: 27 of 29 partitions are proved, and the two
   that hold 16 by 16 multipliers give no result in 20 minutes. `make mutants`

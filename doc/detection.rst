@@ -76,8 +76,10 @@ E_max is the largest symbol energy of the level's modulation. The term is
 never negative and adds the same constant to every complete path, so metrics
 stay monotone, radius pruning stays valid and the minimum is the ML point.
 
-A node visit is one evaluation of the formula below and counts one against the
-RE's cap, whichever stage issues it.
+A node visit moves a search to one node and counts one against the RE's cap,
+whichever stage issues it. Its metric is the formula below. Stage 1 also
+evaluates the same formula for a look-ahead sibling beside each visit, and
+that evaluation is not a visit (Stage 1).
 
 Centre. For level k below a path x_j (j > k, odd integer coordinates),
 
@@ -159,36 +161,94 @@ case.
 Stage 1
 -------
 
-Stage 1 is a depth-first search with radius reduction. It stops after
-min(T1, cap) visits or when the search space is exhausted, and returns the
-best leaf so far. Let ``PM[NT] = 0``.
+Stage 1 is a depth-first search with radius reduction. It stops when its
+visits reach its limit or when the search space is exhausted, and returns the
+best leaf it has visited. The limit is reached when the RE's visits reach cap
+or stage 1's own visits reach S1, which is T1 in plain mode and is given by the
+run in interference mode (Runs and budget).
+
+Visits are counted as in the one-node-per-cycle architecture that the thesis
+uses for its complexity figures (chapter 3, simulation setup): every visit
+moves the search to one node, and a candidate that is evaluated beside it and
+rejected by the radius test costs nothing. Beside every visit of a node x at a
+level k above the leaf, stage 1 evaluates the look-ahead: the child that
+follows x in level k's order (Child order), with its metric from the same
+centre and parent metric as x. The level keeps it as its sibling ``S[k]``, with
+the metric ``SM[k]`` and a valid bit ``V[k]``. ``V[k]`` is set only when level
+k has a child after x, and cleared otherwise, when the sibling is visited, and
+on every load of an RE, resume or re-run. A leaf's next sibling is not kept,
+because in the child order it cannot lower the radius. A dropped level is never
+visited, so its V stays clear, and so does V of every level at or above NT.
+
+When the search leaves a subtree, because it has reached a leaf or because the
+first child of a level it has just entered fails the radius test, it goes
+straight to the lowest level above whose kept sibling is below the radius, over
+any number of levels in one step, and visits that sibling. The sibling is known
+to pass, so only the first child of a newly entered level can fail and still
+cost its visit. If no level above has a valid sibling below the radius, the
+tree is exhausted. Let ``PM[top+1] = 0``, where top is the highest level in the
+tree (NT-1 in plain mode).
 
 ::
 
-  k = NT-1, enter level k, visits = 0, have_leaf = 0
-  while visits < min(T1, cap):
-      take the next child of level k
-      if level k is exhausted:
-          if k == NT-1: stop
-          k = k+1, continue
-      visits += 1, m = child metric
-      if have_leaf and m >= radius:
-          if k == NT-1: stop
-          k = k+1, continue
-      if k == 0:
+  k = top, enter level k, x = first child of level k
+  V[l] = 0 for every level l, visits = 0, have_leaf = 0
+  loop:
+      visits += 1, m = metric of x at level k
+      if k > 0:
+          if level k has a child x' after x in its order:
+              S[k] = x', SM[k] = metric of x', V[k] = 1
+          else:
+              V[k] = 0
+      pass = not have_leaf or m < radius
+      if pass and k > 0:
+          x_k = x, PM[k] = m
+          if the limit is reached: stop with s1_cap_hit
+          k = k-1, enter level k, x = first child of level k
+          continue
+      if pass:
           radius = m, have_leaf = 1, record the path as the best
-          if NT == 1: stop
-          k = 1, continue
-      x_k = child, PM[k] = m, k = k-1, enter level k
+      if k == top: stop
+      if the limit is reached: stop with s1_cap_hit
+      l = the lowest level above k with V[l] = 1 and SM[l] < radius
+      if there is none: stop
+      k = l, x = S[l], V[l] = 0
 
 Entering a level computes its centre from the current path and resets its
-pointers. Because T1 >= NT, the first descent always reaches a leaf, so a
-best path exists. With T1 = NT the result is that first leaf, the sorted-QR
-SIC point.
+pointers, and the first child is the first of its order. The metric of the
+look-ahead sibling is ``min(PM[k+1] + inc, 2^24 - 1)`` with the increment of
+that child at level k's centre, exactly as its visit would give it. Because
+``V[l]`` for every level l above k belongs to the sibling of the current path's
+node at l, the step to S[l] is the step that a search visiting every sibling
+would reach after the failing siblings of the levels between, and without a
+cap stage 1 visits the same passing nodes in the same order as that search and
+returns the same leaf. The look-ahead only removes the visits of failing
+siblings. Because T1 >= NT, the first descent always reaches a leaf, so a best
+path exists. With T1 = NT the result is that first leaf, the sorted-QR SIC
+point.
+
+``s1_cap_hit`` is set when stage 1 stopped on its limit, which it checks
+before every descent and every step to a kept sibling, so the flag is set even
+if no kept sibling would have passed. A search that ends at the top level, the
+only way for an RE with a single level, ends without the flag.
 
 The result is the path x̂ with its labels, ``d_ML = radius``, and for every
 level k the best path's metric ``P̂_k`` after level k (``P̂_NT = 0``) and its
-centre ĉ_k. ``s1_cap_hit`` is set when stage 1 stopped on its cap.
+centre ĉ_k.
+
+Order and value
+~~~~~~~~~~~~~~~
+
+The child order ranks children by D' around the shifted centre, with the
+quantised factor f, floored order terms and the rounded energy table, while the
+metric uses the exact increment. Where the two disagree, a later sibling can
+have a smaller increment than an earlier one. At a level above the leaf this
+only changes which passing nodes come first. At the leaf it means that stage 1
+does not visit a leaf sibling whose increment lies below the visited leaf's,
+so the best leaf is the best among the leaves visited, not the best of every
+leaf's siblings. A finished stage-2 path can then lie below d_ML with no cap
+involved, and the engine flags it with ``counter_beat_ml`` as in the capped
+case.
 
 Stage 2
 -------
@@ -386,7 +446,10 @@ Each enumerator's head is the child it would give next in plain mode (the
 eligible row with the smallest D', the lower row on a tie). The level's next
 child is the head with the smallest D', the lower-order modulation on a tie,
 and only that enumerator moves on. The level is exhausted when every
-enumerator is. A child carries its modulation, and the path's point at an
+enumerator is. Stage 1's look-ahead sibling at such a level is the
+level's next child in this merged order, the smallest head once the
+enumerator of the visited child has moved on, so it may come from another
+candidate's enumerator. A child carries its modulation, and the path's point at an
 interferer level gives that level's chosen modulation.
 
 Because the order terms of every modulation are in the level's units and the
@@ -478,6 +541,10 @@ cap = 8). There the extended run stops at 4, the resume or the re-run takes
 the other 4, and stage 2 gets none, so every LLR of such an RE is at the clip.
 Note that T1 = NT, which plain mode allows, is rejected here unless
 T2 ≥ NT.
+
+Stage 1 follows the visit rule of the Stage 1 section in the extended run,
+the re-run and the decided run, and every run starts with every kept sibling
+invalid. A resume keeps no sibling, because it has no radius test.
 
 Resume. The parked path is evaluated again from the root down, with the
 decided alphabet: each level that is not dropped is entered (its centre from

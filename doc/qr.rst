@@ -374,6 +374,39 @@ clears the weight, factor, filter row and R̄ row and column of a dropped
 level, and every drop flag of an erased group. It also registers the number
 of dropped levels for the health counters (``qr_health_dropped_levels``).
 
+Precision
+---------
+
+The steps are exact to the bit, but they only approximate the floating-point
+LDL of the same Gram matrix, and most of the difference comes from the
+reciprocal of step 9. Because ``norm`` truncates d_k to 16 bits, q_k can be
+larger than 2^(31 + e_k) / d_k by up to a relative 2^-15, and the floors of ρ
+and of q can make it smaller by up to 2^-14 + 2^-15. Every ū, and so every term
+that a Schur update removes, carries that error of at most ε = 3 · 2^-15. The
+floors dominate, so the updates remove slightly too little on average and the
+pivots of later levels come out slightly large.
+
+The error reaches level k through every level above it. Let J be the levels 0
+to k-1 and x = U_JJ⁻¹ u_Jk, the column of level k solved through the triangle
+above it. The sensitivity of d_k to the reciprocals is then
+
+``S_k = Σ_{j<k} d_j |x_j|²``
+
+and to first order the relative error of d_k, and so of w_k, is at most
+ε_k = ε · S_k / d_k. S_k / d_k is large when the column of level k is nearly a
+combination of the columns above it. Such a channel can be well inside the
+ill-conditioning limit at high SNR, and then the root level loses the most.
+For example, a four-layer group of the model's self-test with S_3 / d_3 = 1664
+has a root weight 6.3 % above the floating-point value, where ε_3 is 15 %.
+
+The self-test (``make model-selftest``) compares every weight of a
+well-conditioned random group with floating point and accepts
+
+``|weight[k] - w_k| ≤ 1 + (0.02 + ε_k (1 + ε_k)) · w_k``
+
+where 0.02 covers the 16-bit scaled channel of steps 1 to 3 and ε_k² the
+second-order terms.
+
 Example
 -------
 

@@ -31,5 +31,15 @@ if [ "$status" -ne 0 ] || ! grep -q '^TEST PASSED$' "$build/selftest.log"; then
   exit 1
 fi
 
+# The QR comparison with floating point on more seeds than the full run
+for seed in 1 2 3 4 5 6 7 8; do
+  if ! "$build/test_model" --qr-float +seed=$seed > "$build/qr_seed$seed.log"; then
+    grep -v '^TEST PASSED$' "$build/qr_seed$seed.log" || true
+    echo "QR comparison failed on seed $seed"
+    exit 1
+  fi
+  grep '^QR weights' "$build/qr_seed$seed.log" | sed "s/^/seed $seed: /"
+done
+
 python3 dv/model/test/check_constellation.py "$build/test_model"
 echo "TEST PASSED"

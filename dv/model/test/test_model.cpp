@@ -692,6 +692,7 @@ struct FloatQr {
   std::complex<double> u[kMaxLayers][kMaxLayers];
   std::complex<double> hs[kNumRx][kMaxLayers];
   double margin = 1e9;  // smallest relative gap of a pivot choice
+  double reach[kMaxLayers] = {};  // S_k / d_k of the QR chapter, "Precision"
 };
 
 FloatQr float_qr(const Group& g, const JobCfg& cfg) {
@@ -728,8 +729,24 @@ FloatQr float_qr(const Group& g, const JobCfg& cfg) {
       for (int j = 0; j < n; j++)
         if (in_set[i] && in_set[j]) G[i][j] -= std::conj(G[p][i]) * f.u[k][j];
   }
+
+  // S_k = sum over j < k of d_j |x_j|^2 with x = U_JJ^-1 u_Jk, J the levels above k
+  for (int k = 1; k < n; k++) {
+    std::complex<double> x[kMaxLayers];
+    double sum = 0;
+    for (int j = k - 1; j >= 0; j--) {
+      x[j] = f.u[j][f.perm[k]];
+      for (int i = j + 1; i < k; i++) x[j] -= f.u[j][f.perm[i]] * x[i];
+      sum += f.d[j] * std::norm(x[j]);
+    }
+    f.reach[k] = sum / f.d[k];
+  }
   return f;
 }
+
+// Relative error bound of a step-9 reciprocal: norm() truncates by less than 2^-15 (1/x larger),
+// the floors of rho and q lose less than 2^-14 + 2^-15 (1/x smaller)
+constexpr double kRecipError = 3.0 / 32768;
 
 void test_qr_against_float(std::mt19937& rng) {
   std::normal_distribution<double> gauss(0.0, 1.0);
@@ -738,6 +755,8 @@ void test_qr_against_float(std::mt19937& rng) {
   double worst_f = 0;
   double worst_r = 0;
   double worst_y = 0;
+  double worst_w_over = 0;
+  double worst_reach = 0;
   for (int n = 0; n < 4000; n++) {
     JobCfg cfg;
     cfg.nt = 1 + int(rng() % 4);
@@ -774,10 +793,16 @@ void test_qr_against_float(std::mt19937& rng) {
     for (int k = 0; k < cfg.nt; k++) {
       double w = f.d[k] / double(g.sigma2) * 128;
       if (w < 65000) {
+        // The reciprocals' error reaches the weight through the earlier Schur updates
+        double spread = kRecipError * f.reach[k];
         double err = std::fabs(o.weight[k] - w) / std::max(w, 1.0);
         worst_w = std::max(worst_w, err);
-        check(std::fabs(o.weight[k] - w) <= 1 + 2e-2 * w, id + ": weight " + std::to_string(o.weight[k]) +
-                                                              " against " + std::to_string(w));
+        worst_w_over =
+            std::max(worst_w_over, std::fabs(o.weight[k] - w) / (1 + (2e-2 + spread * (1 + spread)) * w));
+        worst_reach = std::max(worst_reach, f.reach[k]);
+        check(std::fabs(o.weight[k] - w) <= 1 + (2e-2 + spread * (1 + spread)) * w,
+              id + ": weight " + std::to_string(o.weight[k]) + " against " + std::to_string(w) + " at level " +
+                  std::to_string(k) + ", S/d " + std::to_string(f.reach[k]));
       }
       static const double den[4] = {2, 10, 42, 170};
       double noise = double(g.sigma2) / den[cfg.mod[f.perm[k]] & 3];
@@ -836,6 +861,7 @@ void test_qr_against_float(std::mt19937& rng) {
   std::printf("QR against floating point: %d groups, worst relative error weight %.2e, factor %.2e, rbar %.2e, "
               "ybar %.2e\n",
               compared, worst_w, worst_f, worst_r, worst_y);
+  std::printf("QR weights: largest S/d %.0f, worst error %.2f of the bound\n", worst_reach, worst_w_over);
 }
 
 void test_determinism(std::mt19937& rng) {
@@ -870,9 +896,20 @@ int main(int argc, char** argv) {
     return 0;
   }
   unsigned seed = 1;
-  for (int i = 1; i < argc; i++)
+  bool qr_only = false;
+  for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = unsigned(std::atoi(argv[i] + 6));
+    if (std::string(argv[i]) == "--qr-float") qr_only = true;
+  }
   std::mt19937 rng(seed);
+
+  // The QR comparison alone, for runs over several seeds
+  if (qr_only) {
+    test_qr_against_float(rng);
+    std::printf("%d checks, %d failed\n", checks, failures);
+    if (failures == 0) std::printf("TEST PASSED\n");
+    return failures == 0 ? 0 : 1;
+  }
 
   test_labels();
   test_worked_example();

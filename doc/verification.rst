@@ -48,6 +48,56 @@ on every test.
 * Every RE leaves exactly once and in order. Tags allocated by the rotation are
   matched against the records released by the reorder buffer.
 
+Fuzz test
+---------
+
+The fuzz test (``fuzz``, and its first 150 jobs as ``fuzz_quick``) draws
+batches of one to eight jobs with random descriptors, channels, stream faults
+and events, and checks every job against the job-level model. At least a
+quarter of the drawn jobs are legal interference-mode jobs: NI of 1 or 2,
+candidate sets of two to four modulations, N from 1 to 64, VBIAS from 0 to
+255, G from 1 to 273, and budgets down to T1 + T2 = 2·NT. Their packets are
+compared byte for byte like those of every other job, and the run fails when
+fewer than a quarter of the jobs were drawn so. A job that completes is
+checked on its status record and its packet. Jobs that end in other ways are
+checked by the rules below.
+
+A reset abandons the jobs in flight without a status write or a closing beat,
+so the interface chapter gives their packets no erasures. The model finishes
+each such job on the beats that the block took before the reset and the beats
+that the sender still held, as if no reset had come. Every LLR beat that the
+block sent before the reset must equal the beat at the same place in that
+job's packet, with the packets taken in ring order, complete ones in full and
+the open one as a prefix. The jobs after the reset are checked in full. The
+rule cannot check the status of a cut job, the REs that had not left, or a
+job that had sent no beat. It also assumes that an RE depends only on input
+that arrived before it, which a time-out breaks, so a time-out that was due
+but not yet reached at the reset would be missing from the prediction.
+
+A status write that receives SLVERR or DECERR is checked on the record it
+carried and on the job's packet. The job behind it in the table finishes its
+packet without a status write, and that packet is checked against the model.
+After the restart both jobs run again from RING_HEAD. The testbench holds the
+later jobs' packets back from the moment it plans the error, sends the two
+jobs' packets again ahead of them, and gives the model the two jobs again in
+the same place. When a later job's beat is already shown on a stream, the
+resent packets go behind it, because a sender must not take it back, and the
+model predicts what follows from the beats that the block took.
+
+The last job of a batch can lose TLAST with no job behind it. The time-out
+then ends the job, and the testbench declares the time-out to the model when
+its own count of idle cycles at the ports, kept by the interface chapter's
+rule, reaches INPUT_TIMEOUT, as for a stalled stream.
+
+Some combinations are not drawn, because the testbench could not predict them
+from the stimulus alone. The failed job and the one behind it take no fault
+that needs the next job's start bit, and that batch has no newer packet and
+no stall. A lost TLAST at the end of a batch comes without an abort or a
+status-write error in the batch. A stale packet at the half-range boundary
+goes only to a job with a single fault and no newer packet, because a job that
+ends early on its other stream would leave that packet to the next job, for
+which it is newer.
+
 Targets
 -------
 
@@ -109,6 +159,8 @@ all-zero channel column                     ``zero_column``, ``qr``
 tiny column beside a huge one               ``tiny_column``, ``qr``
 σ² = 0 and saturation flag                  ``sigma0_sat``, ``input_buf``
 lost TLAST, extra start bit                 ``lost_tlast``, ``input_buf``
+lost TLAST with no job behind it            ``fuzz``, ``fuzz_quick``
+legal interference jobs among random faults ``fuzz``, ``fuzz_quick``
 lost packet on either stream                ``lost_packet``, ``input_buf``
 input time-out                              ``input_timeout``, ``input_buf``
 abort with every reorder entry in use       ``abort_full``, ``rob``
@@ -131,7 +183,8 @@ ring moved between rings, RING_SIZE = 0     ``ring_change``
 every descriptor field out of range         ``fuzz``
 every stream fault kind on both streams     ``fuzz``
 abort, reset, fetch and status-write errors ``fuzz``, ``fuzz_quick``
-and time-out at random points
+(on any job of a batch) and time-out at
+random points
 vote tie at V_I + V_b = V_II, one vote      ``intf_tie``
 either side of it, three candidates
 256-QAM beside a QPSK interferer            ``intf_256_qpsk``

@@ -421,6 +421,8 @@ class JobModel {
   void config(int ill_cond, int input_timeout);
   void set_interference(bool enable) { interference_ = enable; }
   void push_desc(const uint32_t desc[16]);
+  // Job run again ahead of jobs that have not completed (a failed status write); false past them
+  bool insert_desc(int index, const uint32_t desc[16]);
   void push_chan(const uint32_t data[4], bool last, uint32_t user);
   void push_rx(const uint32_t data[4], bool last, uint32_t user);
   void input_timeout(int job);

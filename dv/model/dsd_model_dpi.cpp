@@ -135,6 +135,12 @@ void dsd_model_push_desc(const svBitVecVal* desc) {
   job_model().push_desc(words);
 }
 
+int dsd_model_insert_desc(int job, const svBitVecVal* desc) {
+  uint32_t words[16];
+  for (int w = 0; w < 16; w++) words[w] = desc[w];
+  return job_model().insert_desc(job, words) ? 1 : 0;
+}
+
 void dsd_model_push_chan(const svBitVecVal* data, svBit last, const svBitVecVal* user) {
   uint32_t words[4] = {data[0], data[1], data[2], data[3]};
   job_model().push_chan(words, last != 0, user[0] & 0x3u);

@@ -123,12 +123,16 @@ void JobModel::config(int ill_cond, int input_timeout) {
   input_timeout_ = input_timeout;
 }
 
-void JobModel::push_desc(const uint32_t desc[16]) {
+void JobModel::push_desc(const uint32_t desc[16]) { insert_desc(int(jobs_.size()), desc); }
+
+bool JobModel::insert_desc(int index, const uint32_t desc[16]) {
+  if (index < completed_ || index > int(jobs_.size())) return false;
   Job job;
   std::copy(desc, desc + 16, job.desc);
   job.cfg = decode_descriptor(desc, interference_);
   job.ill_cond = ill_cond_;
-  jobs_.push_back(job);
+  jobs_.insert(jobs_.begin() + index, job);
+  return true;
 }
 
 void JobModel::push_chan(const uint32_t data[4], bool last, uint32_t user) {

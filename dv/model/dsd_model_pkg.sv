@@ -64,6 +64,11 @@ package dsd_model_pkg;
     input int input_timeout
   );
   import "DPI-C" function void dsd_model_push_desc(input bit [DESC_W-1:0] desc);
+  // A descriptor placed at job index job, ahead of jobs not yet complete; 0 when it cannot be
+  import "DPI-C" function int dsd_model_insert_desc(
+    input int job,
+    input bit [DESC_W-1:0] desc
+  );
   import "DPI-C" function void dsd_model_push_chan(
     input bit [AXIS_W-1:0] data,
     input bit last,

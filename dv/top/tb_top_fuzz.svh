@@ -4,6 +4,7 @@ localparam int FUZZ_TIMEOUT = 1000;
 localparam int FUZZ_STALL = FUZZ_TIMEOUT + 400;
 localparam longint FUZZ_BATCH_LIMIT = 400_000;
 localparam int FUZZ_MAX_DUMPS = 12;
+localparam int FUZZ_INTF_PERCENT = 50;
 
 typedef struct {
   logic [AXIS_W-1:0] data;
@@ -38,8 +39,15 @@ class fuzz_run;
   bit damaged;
   bit chan_touched;
   bit rx_touched;
+  bit boundary;
   int stall_unit = -1;
   bit timeout_declared;
+  bit timeout_end;
+
+  // a failed status write of another job: this one ran in the table and left without a status
+  bit no_status;
+  bit hold_sources;
+  bit lift_sources;
 
   // results
   bit has_write;
@@ -73,7 +81,14 @@ int fuzz_abandoned = 0;
 int fuzz_rule_only = 0;
 int fuzz_dumps = 0;
 int fuzz_failed_runs = 0;
+int fuzz_drawn = 0;
+int fuzz_batches = 0;
+int fuzz_intf_drawn = 0;
+int fuzz_intf_checked = 0;
+int fuzz_packet_only = 0;
+int fuzz_reset_cut = 0;
 longint fuzz_llrs_compared = 0;
+fuzz_run fuzz_lift_run = null;
 int fuzz_events[string];
 
 // Input time-out as the interface chapter counts it, seen at the ports. Only
@@ -189,6 +204,56 @@ function automatic void fuzz_shape(tb_job job);
   job.vote_n = rng.range(0, 255);
   job.vbias = rng.range(0, 255);
   job.group_prbs = rng.range(0, 511);
+  if (rng.chance(FUZZ_INTF_PERCENT)) fuzz_shape_intf(job);
+endfunction
+
+// Interference mode within the interface chapter's limits
+function automatic void fuzz_shape_intf(tb_job job);
+  int cand[NI_MAX];
+  job.ni = rng.range(1, 2);
+  job.ns = rng.range(1, MAX_LAYERS - job.ni);
+  job.nt = job.ns + job.ni;
+  foreach (cand[i]) begin
+    do cand[i] = rng.range(0, 15); while (i < job.ni && set_size(cand[i]) < 2);
+  end
+  job.cand = cand[0] | (cand[1] << 4);
+  case (rng.range(
+      0, 9
+  ))
+    0: job.vote_n = 1;
+    1: job.vote_n = 64;
+    2, 3: job.vote_n = rng.range(1, 4);
+    default: job.vote_n = rng.range(4, 32);
+  endcase
+  case (rng.range(
+      0, 9
+  ))
+    0: job.vbias = 0;
+    1: job.vbias = 255;
+    2: job.vbias = rng.range(0, 255);
+    default: job.vbias = rng.range(0, 12);
+  endcase
+  case (rng.range(
+      0, 9
+  ))
+    0: job.group_prbs = 1;
+    1: job.group_prbs = 273;
+    2: job.group_prbs = job.prb_count;
+    default: job.group_prbs = rng.range(1, job.prb_count + 1);
+  endcase
+  case (rng.range(
+      0, 9
+  ))
+    0, 1: job.t1 = job.nt;
+    2, 3, 4, 5: job.t1 = rng.range(job.nt, 40);
+    default: job.t1 = rng.range(job.nt, 255);
+  endcase
+  foreach (job.b[l]) job.b[l] = (l >= job.ni && l < job.nt) ? rng.range(1, 8) : rng.range(0, 15);
+
+  // the budget keeps room for two descents, and sometimes sits right on it
+  if (job.t1 + job.t2() < 2 * job.nt || (rng.chance(10) && 2 * job.nt - job.t2() >= job.nt)) begin
+    job.t1 = 2 * job.nt - job.t2();
+  end
 endfunction
 
 // One field out of its range, set after the packets are built so that they
@@ -197,10 +262,14 @@ endfunction
 function automatic void fuzz_malform(fuzz_run run);
   tb_job job;
   string field;
+  int choice;
   job = run.job;
-  case (rng.range(
-      0, 18
-  ))
+  choice = rng.range(0, 18);
+  if (job.ni > 0 && (choice inside {[5 : 6], [15 : 18]})) begin
+    fuzz_malform_intf(run, choice);
+    return;
+  end
+  case (choice)
     0: begin
       job.nt = rng.chance(50) ? 0 : rng.range(5, 7);
       field  = "NT";
@@ -277,6 +346,53 @@ function automatic void fuzz_malform(fuzz_run run);
   run.faults = {run.faults, " desc:", field};
 endfunction
 
+// Fields of interference mode out of range. I_B_UNUSED breaks the b_i of
+// an interferer level, which the budget ignores, so it must not reject.
+function automatic void fuzz_malform_intf(fuzz_run run, int choice);
+  tb_job job;
+  string field;
+  int interferer;
+  job = run.job;
+  interferer = rng.range(0, job.ni - 1);
+  case (choice)
+    5: begin
+      job.b[rng.range(job.ni, job.nt - 1)] = rng.chance(30) ? 0 : rng.range(9, 15);
+      field = "I_B";
+    end
+    6: begin
+      job.b[interferer] = rng.chance(30) ? 0 : rng.range(9, 15);
+      field = "I_B_UNUSED";
+    end
+    15: begin
+      job.vote_n = rng.chance(50) ? 0 : rng.range(65, 255);
+      field = "I_N";
+    end
+    16: begin
+      job.group_prbs = rng.chance(50) ? 0 : rng.range(274, 511);
+      field = "I_G";
+    end
+    17: begin
+      int set;
+      set = rng.chance(30) ? 0 : (1 << rng.range(0, 3));
+      job.cand = (job.cand & ~(15 << (4 * interferer))) | (set << (4 * interferer));
+      field = "I_CAND";
+    end
+    default: begin
+      // T1 = NT with b = 1 misses 2·NT only where NS(NS + 1)/2 < NT
+      if (job.ns * (job.ns + 1) / 2 < job.nt) begin
+        job.t1 = job.nt;
+        for (int l = job.ni; l < job.nt; l++) job.b[l] = 1;
+        field = "I_BUDGET";
+      end else begin
+        job.vote_n = 0;
+        field = "I_N";
+      end
+    end
+  endcase
+  fuzz_note({"desc_", field});
+  run.faults = {run.faults, " desc:", field};
+endfunction
+
 // Channel and samples, with the corner cases of the input side
 function automatic void fuzz_data(fuzz_run run);
   tb_job job;
@@ -307,6 +423,12 @@ function automatic void fuzz_data(fuzz_run run);
     end
     default: ;
   endcase
+  if (job.ni > 0) begin
+    intf_plan_groups(job);
+    for (int l = job.ns; l < job.nt; l++) begin
+      if (col_amp[l] == amp) col_amp[l] = amp * (10.0 ** ((20.0 * rng.uniform() - 10.0) / 20.0));
+    end
+  end
   job.generate_random(rng, snr, col_amp, rng.chance(30) ? 0.9 * rng.uniform() : 0.0);
   case (rng.range(
       0, 11
@@ -336,7 +458,8 @@ endfunction
 
 // A fault on one input packet of the job. Faults that leave the job waiting
 // for a later start bit are drawn only when a later job of the batch follows.
-function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, bit boundary_ok);
+function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, bit boundary_ok,
+                                          int forced = -1);
   tb_job job;
   beat_t pkt[$];
   int size;
@@ -349,7 +472,7 @@ function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, 
   size   = pkt.size();
   prbs   = job.num_prbs();
   k      = rng.range(1, size - 1);
-  choice = rng.range(0, has_next ? 12 : 8);
+  choice = (forced >= 0) ? forced : rng.range(0, has_next ? 12 : 8);
   if ((choice == 3 || choice == 7) && chan && prbs < 2) choice = 1;
   if (choice == 4 && size < 3) choice = 1;
   case (choice)
@@ -413,7 +536,7 @@ function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, 
     end
     10: begin
       pkt[size-1].last = 0;
-      name = "lost_tlast";
+      name = has_next ? "lost_tlast" : "lost_tlast_end";
     end
     11: begin
       pkt[0].user[0] = 1'b0;
@@ -424,6 +547,7 @@ function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, 
       int age;
       age = rng.chance(30) ? 16 : rng.range(16, 32751);
       if (boundary_ok && rng.chance(20)) age = 32767;
+      if (age == 32767) run.boundary = 1;
       if (chan) pkt[0].data[63:48] = 16'(job.seq - age);
       else pkt[0].user[16:1] = 16'(job.seq - age);
       run.framing = 1;
@@ -440,6 +564,7 @@ function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, 
     // abort can leave the packet to a later job, for which it is newer.
     age = rng.range(16, 32751);
     if (boundary_ok && rng.chance(20)) age = 32767;
+    if (age == 32767) run.boundary = 1;
     copy = chan ? job.chan_pkt : job.rx_pkt;
     if (chan) copy[0].data[63:48] = 16'(job.seq - age);
     else copy[0].user[16:1] = 16'(job.seq - age);
@@ -462,6 +587,7 @@ function automatic void fuzz_newer(fuzz_run batch[$], int j, bit chan);
   if (j + d >= batch.size()) return;
   for (int i = j; i <= j + d; i++) begin
     if (chan ? batch[i].chan_touched : batch[i].rx_touched) return;
+    if (batch[i].boundary) return;
   end
   for (int i = j; i <= j + d; i++) begin
     if (chan) batch[i].chan_touched = 1;
@@ -511,7 +637,8 @@ function automatic void fuzz_mark(fuzz_run run);
     rx_taken++;
     if (job.rx_pkt[i].last) break;
   end
-  mark_weak_columns(job);
+  if (job.ni > 0) intf_mark_weak(job);
+  else mark_weak_columns(job);
   for (int g = 0; g < job.num_prbs() * GROUPS_PER_PRB; g++) begin
     int unit;
     int header;
@@ -551,9 +678,11 @@ function automatic void fuzz_mark_timeout(fuzz_run run);
   end
 endfunction
 
-function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit boundary_ok);
+function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit boundary_ok,
+                                      bit end_tlast);
   fuzz_run run;
   tb_job   job;
+  bit      intf_shape;
   run = new();
   job = new_job();
   run.job = job;
@@ -567,15 +696,37 @@ function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowe
     job.rx_pkt[run.stall_unit*RES_PER_PRB].delay = FUZZ_STALL;
     run.faults = {run.faults, $sformatf(" stall:unit%0d", run.stall_unit)};
     fuzz_note("stall");
+  end else if (end_tlast) begin
+    // the last job of the batch loses TLAST, so only the time-out can end it
+    fuzz_stream_fault(run, rng.chance(50), 0, boundary_ok, 10);
+    run.timeout_end = 1;
   end else if (faults_allowed && rng.chance(35)) begin
+    // A stale packet at the half-range boundary is newer for the next job. A
+    // fault on the other stream can end this job early and leave the stale
+    // packet to the next job, so the boundary goes only to a job with one fault.
     bit chan;
-    chan = rng.chance(50);
-    fuzz_stream_fault(run, chan, has_next, boundary_ok);
-    if (rng.chance(15)) fuzz_stream_fault(run, !chan, has_next, boundary_ok);
+    bit second;
+    chan   = rng.chance(50);
+    second = rng.chance(15);
+    fuzz_stream_fault(run, chan, has_next, boundary_ok && !second);
+    if (second) fuzz_stream_fault(run, !chan, has_next, 0);
   end
   fuzz_mark(run);
+  intf_shape = job.ni > 0;
   if (rng.chance(22)) fuzz_malform(run);
   run.tb_reject = job.fields_bad();
+
+  // NI set by the malform can give a legal interference job, whose interferer
+  // columns are dropped rather than erased
+  if (job.ni > 0 && !intf_shape && !run.tb_reject) begin
+    foreach (job.erase_missing[r]) job.erase_missing[r] = 0;
+    fuzz_mark(run);
+  end
+  fuzz_drawn++;
+  if (job.ni > 0 && !run.tb_reject) begin
+    fuzz_intf_drawn++;
+    fuzz_note("intf_job");
+  end
   return run;
 endfunction
 
@@ -620,6 +771,19 @@ function automatic void fuzz_push_run(fuzz_run run);
   foreach (run.job.chan_pkt[i]) u_chan.push(run.job.chan_pkt[i]);
   foreach (run.rx_before[i]) u_rx.push(run.rx_before[i]);
   foreach (run.job.rx_pkt[i]) u_rx.push(run.job.rx_pkt[i]);
+
+  // Hold back the later jobs of the batch until a planned status-write error has
+  // been served, so that the sender can send the re-run jobs ahead of them
+  if (run.hold_sources) begin
+    u_chan.limit = u_chan.accepted + u_chan.pending();
+    u_rx.limit = u_rx.accepted + u_rx.pending();
+  end
+endfunction
+
+function automatic void fuzz_lift_sources();
+  u_chan.limit = -1;
+  u_rx.limit = -1;
+  fuzz_lift_run = null;
 endfunction
 
 // Outputs
@@ -642,6 +806,9 @@ function automatic void fuzz_collect();
     fuzz_run run;
     logic [AXI_ADDR_W-1:0] addr;
     addr = u_mem.write_log[fuzz_log_pos].addr;
+    while (fuzz_status_ptr < fuzz_runs.size() && fuzz_runs[fuzz_status_ptr].no_status) begin
+      fuzz_status_ptr++;
+    end
     if (fuzz_status_ptr >= fuzz_runs.size()) begin
       fail($sformatf("status write to %h with no job left", addr));
       fuzz_log_pos++;
@@ -664,6 +831,7 @@ function automatic void fuzz_collect();
     end
     fuzz_log_pos++;
     fuzz_status_ptr++;
+    if (run == fuzz_lift_run && run.resp == 2'b00) fuzz_lift_sources();
   end
 endfunction
 
@@ -736,6 +904,12 @@ function automatic void fuzz_dump(fuzz_run run, string what, logic [7:0] got[$],
   $display("  RE %0d expected:%s", re, line);
 endfunction
 
+function automatic void fuzz_fail(fuzz_run run, string what);
+  logic [7:0] none[$];
+  bit none_flag[$];
+  fuzz_dump(run, what, none, none_flag, none, none_flag, -1);
+endfunction
+
 // REs the stimulus says are corrupt, counted when they leave unflagged
 function automatic void fuzz_count_unflagged(fuzz_run run, logic [7:0] got[$], bit got_flag[$],
                                              int code);
@@ -762,7 +936,7 @@ endfunction
 
 function automatic bit fuzz_pop_packet(fuzz_run run, output fuzz_packet_t packet);
   if (fuzz_packets.size() == 0) begin
-    fuzz_dump(run, "LLR packet missing", {}, {}, {}, {}, -1);
+    fuzz_fail(run, "LLR packet missing");
     return 0;
   end
   packet = fuzz_packets.pop_front();
@@ -772,6 +946,24 @@ endfunction
 // A run that completed by itself: status and packet as the model says
 function automatic void fuzz_check_exact(fuzz_run run, int mask, bit [127:0] record);
   int code;
+  code = int'(run.status[3:0]);
+  if (!mask[code]) begin
+    fuzz_fail(run, $sformatf("code %0d, the model allows %b", code, mask[6:0]));
+  end
+  if (run.tb_reject != (mask == (1 << STATUS_FIELD_ERROR))) begin
+    fuzz_fail(run, $sformatf(
+              "field checks: testbench rejects %0d, model mask %b", run.tb_reject, mask[6:0]));
+  end
+  if (run.status[127:4] != record[127:4]) begin
+    fuzz_fail(run, $sformatf("status record %h, model %h", run.status, record));
+  end
+  fuzz_check_packet(run, code);
+  if (run.job.ni > 0 && !run.tb_reject) fuzz_intf_checked++;
+endfunction
+
+// The run's LLR packet against the model's, byte for byte. The code is -1
+// for a run that left without a status write.
+function automatic void fuzz_check_packet(fuzz_run run, int code);
   int beats;
   fuzz_packet_t packet;
   logic [7:0] got[$];
@@ -780,35 +972,22 @@ function automatic void fuzz_check_exact(fuzz_run run, int mask, bit [127:0] rec
   bit expected_flag[$];
   bit keep_error;
   bit zero_close;
-  code = int'(run.status[3:0]);
-  if (!mask[code]) begin
-    fuzz_dump(run, $sformatf("code %0d, the model allows %b", code, mask[6:0]), {}, {}, {}, {}, -1);
-  end
-  if (run.tb_reject != (mask == (1 << STATUS_FIELD_ERROR))) begin
-    fuzz_dump(run, $sformatf(
-              "field checks: testbench rejects %0d, model mask %b", run.tb_reject, mask[6:0]), {},
-              {}, {}, {}, -1);
-  end
-  if (run.status[127:4] != record[127:4]) begin
-    fuzz_dump(run, $sformatf("status record %h, model %h", run.status, record), {}, {}, {}, {}, -1);
-  end
   beats = dsd_model_pkg::dsd_model_out_beats(run.model_index);
   if (beats < 0) return;
   if (!fuzz_pop_packet(run, packet)) return;
   fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
   fuzz_model_llrs(run.model_index, expected, expected_flag);
   if (keep_error || zero_close || packet.size() != beats) begin
-    fuzz_dump(run, $sformatf(
+    fuzz_fail(run, $sformatf(
               "packet of %0d beats (keep error %0d, empty close %0d), model %0d",
               packet.size(),
               keep_error,
               zero_close,
               beats
-              ), {}, {}, {}, {}, -1);
+              ));
   end
   if (got.size() != expected.size()) begin
-    fuzz_dump(run, $sformatf("%0d LLRs, model %0d", got.size(), expected.size()), {}, {}, {}, {},
-              -1);
+    fuzz_fail(run, $sformatf("%0d LLRs, model %0d", got.size(), expected.size()));
   end else begin
     int count;
     count = run.job.llrs_per_re();
@@ -843,14 +1022,14 @@ function automatic void fuzz_check_aborted(fuzz_run run, int mask, bit [127:0] r
   erased_res = int'(run.status[95:64]);
   if (!run.status[8] || run.status[31:16] != 16'(run.job.seq) || run.status[127:96] != 0 ||
       run.status[7:4] != 0 || run.status[15:9] != 0) begin
-    fuzz_dump(run, "malformed status record of an aborted job", {}, {}, {}, {}, -1);
+    fuzz_fail(run, "malformed status record of an aborted job");
   end
   if (output_res == 0) begin
-    if (erased_res != 0) fuzz_dump(run, "aborted: erased REs without output", {}, {}, {}, {}, -1);
+    if (erased_res != 0) fuzz_fail(run, "aborted: erased REs without output");
     return;
   end
   if (run.tb_reject) begin
-    fuzz_dump(run, "aborted rejected job reports output", {}, {}, {}, {}, -1);
+    fuzz_fail(run, "aborted rejected job reports output");
     return;
   end
   if (!fuzz_pop_packet(run, packet)) return;
@@ -860,12 +1039,12 @@ function automatic void fuzz_check_aborted(fuzz_run run, int mask, bit [127:0] r
   count = run.job.llrs_per_re();
   res   = got.size() / count;
   if (keep_error || got.size() % count != 0 || res > run.job.num_res() || res != output_res) begin
-    fuzz_dump(run, $sformatf(
+    fuzz_fail(run, $sformatf(
               "aborted packet: %0d LLRs, OUTPUT_RES %0d, keep error %0d",
               got.size(),
               output_res,
               keep_error
-              ), {}, {}, {}, {}, -1);
+              ));
     return;
   end
   erased = 0;
@@ -896,8 +1075,7 @@ function automatic void fuzz_check_aborted(fuzz_run run, int mask, bit [127:0] r
     end
   end
   if (erased != erased_res) begin
-    fuzz_dump(run, $sformatf("aborted: ERASED_RES %0d, packet has %0d", erased_res, erased), {}, {},
-              {}, {}, -1);
+    fuzz_fail(run, $sformatf("aborted: ERASED_RES %0d, packet has %0d", erased_res, erased));
   end
   fuzz_count_unflagged(run, got, got_flag, STATUS_ABORTED);
 endfunction
@@ -913,6 +1091,19 @@ function automatic void fuzz_progress(bit flush);
     int mask;
     int code;
     run = fuzz_runs[fuzz_next_check];
+    if (run.no_status) begin
+      mask = dsd_model_pkg::dsd_model_job_status(run.model_index, record);
+      if (mask == 0) begin
+        if (!flush) break;
+        fuzz_fail(run, "left without a status write, but the model cannot decide it");
+      end else begin
+        fuzz_check_packet(run, -1);
+      end
+      fuzz_note("no_status_checked");
+      fuzz_packet_only++;
+      fuzz_next_check++;
+      continue;
+    end
     if (!run.has_write) break;
     mask = dsd_model_pkg::dsd_model_job_status(run.model_index, record);
     code = int'(run.status[3:0]);
@@ -922,8 +1113,7 @@ function automatic void fuzz_progress(bit flush);
       fuzz_check_aborted(run, mask, record);
     end else if (mask == 0) begin
       if (!flush) break;
-      fuzz_dump(run, $sformatf("completed with code %0d but the model cannot decide it", code), {},
-                {}, {}, {}, -1);
+      fuzz_fail(run, $sformatf("completed with code %0d but the model cannot decide it", code));
     end else begin
       fuzz_check_exact(run, mask, record);
     end
@@ -932,10 +1122,12 @@ function automatic void fuzz_progress(bit flush);
     fuzz_checked++;
     fuzz_next_check++;
   end
-  if (flush) begin
-    fuzz_abandoned += fuzz_runs.size() - fuzz_next_check;
-    fuzz_next_check = fuzz_runs.size();
-  end
+endfunction
+
+// Runs that have not written a status, given up at the end of the test
+function automatic void fuzz_abandon_rest();
+  fuzz_abandoned += fuzz_runs.size() - fuzz_next_check;
+  fuzz_next_check = fuzz_runs.size();
 endfunction
 
 // Events during a batch
@@ -954,32 +1146,89 @@ task automatic fuzz_serve_irq();
     // a later CTRL write of the abort sets ENABLE again, so check only without one
     reg_read(REG_CTRL, ctrl);
     if (ctrl[0] && !fuzz_abort_written) fail("CTRL.ENABLE still set after a bus error");
-    // A failed status write: the job runs again and needs its packets again.
-    // Its input may then be taken differently, so only the model judges it.
     fuzz_collect();
     for (int i = 0; i < fuzz_runs.size(); i++) begin
-      fuzz_run run;
-      run = fuzz_runs[i];
-      if (run.has_write && run.resp != 2'b00 && !run.rerun) begin
-        fuzz_run again;
-        run.rerun = 1;
-        again = new();
-        again.job = run.job;
-        again.ring_index = run.ring_index;
-        again.ring_base = run.ring_base;
-        again.desc = run.desc;
-        again.chan_before = run.chan_before;
-        again.rx_before = run.rx_before;
-        again.tb_reject = run.tb_reject;
-        again.must_erase = new[run.must_erase.size()];
-        again.shifted = new[run.shifted.size()];
-        again.faults = run.faults;
-        again.rerun = 1;
-        fuzz_push_run(again);
+      if (fuzz_runs[i].has_write && fuzz_runs[i].resp != 2'b00 && !fuzz_runs[i].rerun) begin
+        fuzz_rerun_after(i);
       end
     end
   end
   if (status[IRQ_ABORT_DONE] || status[IRQ_BUS_ERROR]) reg_write(REG_CTRL, 32'h1);
+  if (status[IRQ_BUS_ERROR]) fuzz_lift_sources();
+endtask
+
+// The status write of run number failed got an error response. That job and
+// the job behind it in the table are fetched again after the restart, so the
+// sender sends their packets again ahead of every later job.
+task automatic fuzz_rerun_after(int failed);
+  logic [31:0] status;
+  longint start;
+  int last;
+  int at;
+  beat_t chan_again[$];
+  beat_t rx_again[$];
+  fuzz_runs[failed].rerun = 1;
+
+  // wait until the job table is empty, then the model shows which runs took their input
+  start = cycle;
+  do begin
+    reg_read(REG_STATUS, status);
+    if (cycle - start > FUZZ_BATCH_LIMIT) begin
+      fail("the job table did not empty after a failed status write");
+      return;
+    end
+  end while (status[0]);
+  fuzz_collect();
+  void'(dsd_model_pkg::dsd_model_run());
+  last = failed;
+  if (failed + 1 < fuzz_runs.size()) begin
+    bit [127:0] record;
+    if (dsd_model_pkg::dsd_model_job_status(failed + 1, record) != 0) begin
+      last = failed + 1;
+      fuzz_runs[last].no_status = 1;
+      fuzz_runs[last].rerun = 1;
+      fuzz_note("status_write_error_behind");
+      if (fuzz_runs[last].has_write) fail("a job behind a failed status write wrote its status");
+    end
+  end
+
+  // the model takes the runs again in the block's order
+  at = last + 1;
+  for (int i = failed; i <= last; i++) begin
+    fuzz_run old;
+    fuzz_run again;
+    bit [DESC_W-1:0] desc;
+    old = fuzz_runs[i];
+    again = new();
+    again.job = old.job;
+    again.ring_index = old.ring_index;
+    again.ring_base = old.ring_base;
+    again.desc = old.desc;
+    again.chan_before = old.chan_before;
+    again.rx_before = old.rx_before;
+    again.tb_reject = old.tb_reject;
+    again.must_erase = new[old.must_erase.size()];
+    again.shifted = new[old.shifted.size()];
+    again.faults = old.faults;
+    again.rerun = 1;
+    foreach (again.desc[w]) desc[32*w+:32] = again.desc[w];
+    if (dsd_model_pkg::dsd_model_insert_desc(at, desc) == 0) fail("model refused a re-run job");
+    fuzz_runs.insert(at, again);
+    at++;
+    foreach (again.chan_before[b]) chan_again.push_back(again.chan_before[b]);
+    foreach (again.job.chan_pkt[b]) chan_again.push_back(again.job.chan_pkt[b]);
+    foreach (again.rx_before[b]) rx_again.push_back(again.rx_before[b]);
+    foreach (again.job.rx_pkt[b]) rx_again.push_back(again.job.rx_pkt[b]);
+  end
+  foreach (fuzz_runs[i]) fuzz_runs[i].model_index = i;
+  if (fuzz_status_ptr == last + 1 || fuzz_status_ptr == failed + 1) fuzz_status_ptr = last + 1;
+  else fail($sformatf("status writes out of step after a failed one (%0d, %0d)", fuzz_status_ptr, last));
+
+  // A beat the source already shows must stay in front, so the resent packets go behind it
+  @(negedge clk);
+  for (int b = chan_again.size() - 1; b >= 0; b--) u_chan.queue.insert(u_chan.tvalid ? 1 : 0, chan_again[b]);
+  for (int b = rx_again.size() - 1; b >= 0; b--) u_rx.queue.insert(u_rx.tvalid ? 1 : 0, rx_again[b]);
+  if (u_chan.tvalid || u_rx.tvalid) fuzz_note("rerun_behind_shown_beat");
 endtask
 
 task automatic fuzz_abort();
@@ -996,16 +1245,25 @@ endtask
 // Reset of the block and of every peer, then an access in the first cycle
 task automatic fuzz_reset(string why);
   logic [31:0] data;
+  beat_t chan_rest[$];
+  beat_t rx_rest[$];
   if (fuzz_trace) $display("fuzz %0d: %s", cycle, why);
+
+  // what the sender still had, taken between clock edges
+  @(negedge clk);
+  chan_rest = u_chan.queue;
+  rx_rest = u_rx.queue;
   rst_n <= 0;
   wait_cycles(rng.range(2, 8));
   fuzz_progress(1);
+  fuzz_check_cut(chan_rest, rx_rest);
   u_sink.beats.delete();
   fuzz_sink_pos = 0;
   fuzz_open.delete();
   fuzz_packets.delete();
   u_mem.read_error.delete();
   u_mem.write_error.delete();
+  fuzz_lift_sources();
   fuzz_timeout_run = null;
   dsd_model_pkg::dsd_model_reset();
   dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
@@ -1023,6 +1281,81 @@ task automatic fuzz_reset(string why);
   configure();
 endtask
 
+// Jobs cut off by a reset. The model finishes them on
+// the beats the sender would still have sent, and every LLR beat that left
+// before the reset must be the beat at the same place in that packet.
+function automatic void fuzz_check_cut(beat_t chan_rest[$], beat_t rx_rest[$]);
+  fuzz_collect();
+  foreach (chan_rest[i]) begin
+    dsd_model_pkg::dsd_model_push_chan(chan_rest[i].data, chan_rest[i].last,
+                                       chan_rest[i].user[CHAN_TUSER_W-1:0]);
+  end
+  foreach (rx_rest[i]) dsd_model_pkg::dsd_model_push_rx(rx_rest[i].data, rx_rest[i].last, rx_rest[i].user);
+  // a packet that lost its TLAST at the end of a batch would have timed out
+  if (fuzz_timeout_run != null && fuzz_timeout_run.timeout_end) begin
+    dsd_model_pkg::dsd_model_input_timeout(fuzz_timeout_run.model_index);
+  end
+  void'(dsd_model_pkg::dsd_model_run());
+
+  while (fuzz_next_check < fuzz_runs.size() && (fuzz_packets.size() > 0 || fuzz_open.size() > 0)) begin
+    fuzz_run run;
+    fuzz_packet_t packet;
+    bit complete;
+    bit [127:0] record;
+    logic [7:0] got[$];
+    bit got_flag[$];
+    logic [7:0] expected[$];
+    bit expected_flag[$];
+    bit keep_error;
+    bit zero_close;
+    int beats;
+    run = fuzz_runs[fuzz_next_check];
+    if (dsd_model_pkg::dsd_model_job_status(run.model_index, record) == 0) begin
+      fuzz_fail(run, "cut by a reset after sending LLRs, and the model cannot finish it");
+      break;
+    end
+    fuzz_next_check++;
+    beats = dsd_model_pkg::dsd_model_out_beats(run.model_index);
+    if (beats < 0) continue;
+    complete = fuzz_packets.size() > 0;
+    if (complete) begin
+      packet = fuzz_packets.pop_front();
+    end else begin
+      packet = fuzz_open;
+      fuzz_open.delete();
+    end
+    fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
+    fuzz_model_llrs(run.model_index, expected, expected_flag);
+    if (keep_error || zero_close || packet.size() > beats || (complete && packet.size() != beats)) begin
+      fuzz_fail(run, $sformatf(
+                "cut by a reset: %0d beats (complete %0d, keep error %0d, empty close %0d), model %0d",
+                packet.size(),
+                complete,
+                keep_error,
+                zero_close,
+                beats
+                ));
+      continue;
+    end
+    for (int i = 0; i < got.size(); i++) begin
+      if (i >= expected.size() || got[i] != expected[i] || got_flag[i] != expected_flag[i]) begin
+        fuzz_dump(run, $sformatf("cut by a reset: LLR %0d differs from the model", i), got, got_flag,
+                  expected, expected_flag, i / run.job.llrs_per_re());
+        break;
+      end
+    end
+    fuzz_llrs_compared += got.size();
+    fuzz_count_unflagged(run, got, got_flag, -1);
+    fuzz_reset_cut++;
+    fuzz_note(complete ? "reset_cut_complete" : "reset_cut_partial");
+  end
+  if (fuzz_packets.size() > 0 || fuzz_open.size() > 0) begin
+    fail($sformatf("%0d LLR packets and %0d beats before the reset without a job", fuzz_packets.size(),
+                   fuzz_open.size()));
+  end
+  fuzz_abandon_rest();
+endfunction
+
 task automatic fuzz_batch(int count, bit final_batch);
   fuzz_run batch[$];
   int stall_index;
@@ -1030,6 +1363,10 @@ task automatic fuzz_batch(int count, bit final_batch);
   bit do_reset;
   bit do_fetch_error;
   bit do_write_error;
+  bit mid_error;
+  bit end_tlast;
+  int write_error_at;
+  int turn;
   bit split;
   int split_at;
   longint start;
@@ -1041,11 +1378,20 @@ task automatic fuzz_batch(int count, bit final_batch);
   head = '0;
   fuzz_abort_written = 0;
   backpressure(rng.range(0, 6) * 5);
-  do_abort = !final_batch && rng.chance(12);
-  do_reset = !final_batch && !do_abort && rng.chance(5);
-  do_fetch_error = !final_batch && rng.chance(8);
-  do_write_error = !final_batch && !do_abort && rng.chance(7);
-  stall_index = (!do_abort && rng.chance(12)) ? rng.range(0, count - 1) : -1;
+
+  // Events drawn at random, and one of them by turn, so that a short run meets each kind
+  turn = fuzz_batches % 6;
+  fuzz_batches++;
+  do_abort = !final_batch && (turn == 0 || rng.chance(12));
+  do_reset = !final_batch && !do_abort && (turn == 1 || rng.chance(5));
+  do_fetch_error = !final_batch && (turn == 2 || rng.chance(8));
+  do_write_error = !final_batch && !do_abort && (turn == 3 || turn == 4 || rng.chance(10));
+  if (turn == 3 && count > 1) write_error_at = rng.range(0, count - 2);
+  else write_error_at = do_write_error ? rng.range(0, count - 1) : -1;
+  mid_error = do_write_error && write_error_at < count - 1;
+  // a re-run of the stalled job would stall again, so a job behind a failed write never stalls
+  stall_index = (!do_abort && !mid_error && rng.chance(12)) ? rng.range(0, count - 1) : -1;
+  end_tlast = !do_abort && !do_write_error && stall_index < 0 && (turn == 5 || rng.chance(10));
 
   // ILL_COND may change only while the ring is idle and disabled
   if (rng.chance(8)) begin
@@ -1057,17 +1403,29 @@ task automatic fuzz_batch(int count, bit final_batch);
   end
   reg_write(REG_CTRL, 32'h1);
 
+  // Faults that need the next job's start bit stay off the failed job and the
+  // one behind it, whose successors the sender holds back
   for (int i = 0; i < count; i++) begin
     bit faults_allowed;
+    bit has_next;
     faults_allowed = (stall_index < 0 || i > stall_index);
-    batch.push_back(fuzz_make(i < count - 1, i == stall_index, faults_allowed, !do_abort));
+    has_next = (i < count - 1) && !(mid_error && i >= write_error_at);
+    batch.push_back(fuzz_make(has_next, i == stall_index, faults_allowed, !do_abort,
+                              end_tlast && i == count - 1));
   end
   for (int i = 0; i < count - 1; i++) begin
-    if ((stall_index < 0 || i > stall_index) && rng.chance(5)) fuzz_newer(batch, i, rng.chance(50));
+    if ((stall_index < 0 || i > stall_index) && !mid_error && rng.chance(5)) begin
+      fuzz_newer(batch, i, rng.chance(50));
+    end
   end
-  if (do_write_error && batch[count-1].stall_unit < 0) begin
-    u_mem.write_error[u_mem.writes_started+count-1] = rng.chance(50) ? 2'b10 : 2'b11;
-    fuzz_note("status_write_error");
+  if (do_write_error && batch[write_error_at].stall_unit < 0) begin
+    u_mem.write_error[u_mem.writes_started+write_error_at] = rng.chance(50) ? 2'b10 : 2'b11;
+    fuzz_note(mid_error ? "status_write_error_mid" : "status_write_error");
+    if (mid_error) begin
+      batch[write_error_at].lift_sources = 1;
+      batch[write_error_at+1].hold_sources = 1;
+      fuzz_lift_run = batch[write_error_at];
+    end
   end
   if (do_fetch_error) begin
     u_mem.read_error[u_mem.reads_started+rng.range(0, count-1)] = rng.chance(50) ? 2'b10 : 2'b11;
@@ -1079,7 +1437,7 @@ task automatic fuzz_batch(int count, bit final_batch);
   split_at = split ? rng.range(1, count - 1) : count;
   for (int i = 0; i < split_at; i++) begin
     fuzz_submit(batch[i], rng.chance(25));
-    if (i == stall_index) fuzz_timeout_run = batch[i];
+    if (i == stall_index || batch[i].timeout_end) fuzz_timeout_run = batch[i];
   end
   kick();
   start = cycle;
@@ -1087,7 +1445,7 @@ task automatic fuzz_batch(int count, bit final_batch);
     wait_cycles(rng.range(0, 150));
     for (int i = split_at; i < count; i++) begin
       fuzz_submit(batch[i], rng.chance(25));
-      if (i == stall_index) fuzz_timeout_run = batch[i];
+      if (i == stall_index || batch[i].timeout_end) fuzz_timeout_run = batch[i];
     end
     kick();
     fuzz_note("tail_during_traffic");
@@ -1116,6 +1474,7 @@ task automatic fuzz_batch(int count, bit final_batch);
       fuzz_abort();
     end
     if (irq) fuzz_serve_irq();
+    fuzz_collect();
     reg_read(REG_RING_HEAD, head);
     if (int'(head[15:0]) == tail && abort_at < 0 && reset_at < 0) begin
       reg_read(REG_STATUS, status);
@@ -1128,6 +1487,7 @@ task automatic fuzz_batch(int count, bit final_batch);
   end
   u_mem.read_error.delete();
   u_mem.write_error.delete();
+  fuzz_lift_sources();
   fuzz_timeout_run = null;
 endtask
 
@@ -1156,7 +1516,7 @@ task automatic test_fuzz(int default_jobs);
   dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
   fuzz_feed = 1;
   configure();
-  // Jobs cut off by a reset are not checked, so draw until the checked count is reached
+  // Jobs cut off by a reset are checked only in part, so draw until the checked count is reached
   done = 0;
   while (fuzz_checked < total) begin
     int count;
@@ -1168,19 +1528,25 @@ task automatic test_fuzz(int default_jobs);
     done += count;
   end
   fuzz_progress(1);
+  fuzz_abandon_rest();
   if (fuzz_packets.size() != 0)
     fail($sformatf("%0d LLR packets without a job", fuzz_packets.size()));
 
   codes = "";
   for (int c = 0; c <= STATUS_ABORTED; c++)
     codes = {codes, $sformatf(" code%0d=%0d", c, fuzz_by_code[c])};
-  $display("RESULT fuzz jobs=%0d%s hangs=%0d unflagged_corrupted_llrs=%0d", fuzz_checked, codes,
-           fuzz_hangs, fuzz_unflagged);
-  $display("RESULT fuzz_detail submitted=%0d abandoned=%0d rule_only=%0d failed=%0d llrs=%0d",
-           done, fuzz_abandoned, fuzz_rule_only, fuzz_failed_runs, fuzz_llrs_compared);
+  $display("RESULT fuzz drawn=%0d checked=%0d%s hangs=%0d unflagged_corrupted_llrs=%0d", fuzz_drawn,
+           fuzz_checked, codes, fuzz_hangs, fuzz_unflagged);
+  $display("RESULT fuzz_detail intf_drawn=%0d intf_checked=%0d reset_cut=%0d packet_only=%0d %s",
+           fuzz_intf_drawn, fuzz_intf_checked, fuzz_reset_cut, fuzz_packet_only, $sformatf(
+           "abandoned=%0d rule_only=%0d failed=%0d llrs=%0d", fuzz_abandoned, fuzz_rule_only,
+           fuzz_failed_runs, fuzz_llrs_compared));
   foreach (fuzz_events[name]) $display("fuzz event %s: %0d", name, fuzz_events[name]);
   if (fuzz_hangs != 0) fail($sformatf("%0d hangs", fuzz_hangs));
   if (fuzz_unflagged != 0) fail($sformatf("%0d unflagged corrupted LLRs", fuzz_unflagged));
+  if (total >= 150 && 4 * fuzz_intf_drawn < fuzz_drawn) begin
+    fail($sformatf("only %0d of %0d jobs drawn in interference mode", fuzz_intf_drawn, fuzz_drawn));
+  end
 
   // every kind of event must have been drawn in a run of this size
   if (total >= 150) begin
@@ -1189,12 +1555,17 @@ task automatic test_fuzz(int default_jobs);
         "reset",
         "fetch_error",
         "status_write_error",
+        "status_write_error_mid",
+        "status_write_error_behind",
+        "no_status_checked",
         "input_timeout",
         "failed_status_write_checked",
+        "reset_cut_partial",
         "tail_during_traffic",
         "reserved_bits"
     };
     foreach (needed[n]) if (fuzz_count(needed[n]) == 0) fail({"fuzz never drew ", needed[n]});
+    if (fuzz_count_part("lost_tlast_end") == 0) fail("fuzz never drew a lost TLAST at a batch end");
     if (fuzz_by_code[STATUS_FIELD_ERROR] == 0 || fuzz_by_code[STATUS_LENGTH_ERROR] == 0 ||
         fuzz_by_code[STATUS_FRAMING_ERROR] == 0 || fuzz_by_code[STATUS_ABORTED] == 0 ||
         fuzz_by_code[STATUS_INPUT_TIMEOUT] == 0) begin
@@ -1215,7 +1586,8 @@ task automatic test_fuzz(int default_jobs);
         "lost_start",
         "stale_own",
         "newer1",
-        "newer2"
+        "newer2",
+        "lost_tlast_end"
     };
     string fields[] = '{
         "NT",
@@ -1234,7 +1606,13 @@ task automatic test_fuzz(int default_jobs);
         "N_UNUSED",
         "G_UNUSED",
         "CAND_UNUSED",
-        "B_UNUSED"
+        "B_UNUSED",
+        "I_B",
+        "I_B_UNUSED",
+        "I_N",
+        "I_G",
+        "I_CAND",
+        "I_BUDGET"
     };
     string data[] = '{
         "zero_column",

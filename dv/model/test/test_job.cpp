@@ -801,6 +801,34 @@ void test_interference_jobs(std::mt19937& rng) {
   }
 }
 
+// A job inserted ahead of a pending one takes the stream first, as a re-run after a failed status write
+void test_insert(std::mt19937& rng) {
+  Desc first;
+  first.seq = 300;
+  Desc again = first;
+  Desc later = first;
+  later.seq = 301;
+  JobModel m;
+  feed(m, first);
+  feed(m, later);
+  Stimulus s0 = make_job(first, rng, 1000.0, 0.0, 50);
+  feed(m, s0.chan, s0.rx);
+  check(m.run() == 1, "insert: first job not completed alone");
+  uint32_t w[16];
+  again.words(w);
+  check(!m.insert_desc(0, w), "insert: a completed job cannot be passed");
+  check(m.insert_desc(1, w), "insert: ahead of the pending job");
+  Stimulus s1 = make_job(again, rng, 1000.0, 0.0, 50);
+  Stimulus s2 = make_job(later, rng, 1000.0, 0.0, 50);
+  feed(m, s1.chan, s1.rx);
+  feed(m, s2.chan, s2.rx);
+  check(m.run() == 3, "insert: three jobs completed");
+  for (int j = 0; j < 3; j++) {
+    check(m.result(j).code == kOk, "insert: job " + std::to_string(j) + " OK");
+    check((m.result(j).status[0] >> 16) == uint32_t(j < 2 ? 300 : 301), "insert: job order");
+  }
+}
+
 }  // namespace
 
 void test_jobs(std::mt19937& rng) {
@@ -810,4 +838,5 @@ void test_jobs(std::mt19937& rng) {
   test_empty_rejected(rng);
   test_interference_checks();
   test_interference_jobs(rng);
+  test_insert(rng);
 }

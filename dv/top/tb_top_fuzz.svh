@@ -1154,7 +1154,8 @@ task automatic fuzz_serve_irq();
     end
   end
   if (status[IRQ_ABORT_DONE] || status[IRQ_BUS_ERROR]) reg_write(REG_CTRL, 32'h1);
-  if (status[IRQ_BUS_ERROR]) fuzz_lift_sources();
+  // a fetch error keeps the later jobs held until the planned status-write error has come
+  if (fuzz_lift_run != null && fuzz_lift_run.rerun) fuzz_lift_sources();
 endtask
 
 // The status write of run number failed got an error response. That job and
@@ -1229,6 +1230,10 @@ task automatic fuzz_rerun_after(int failed);
   for (int b = chan_again.size() - 1; b >= 0; b--) u_chan.queue.insert(u_chan.tvalid ? 1 : 0, chan_again[b]);
   for (int b = rx_again.size() - 1; b >= 0; b--) u_rx.queue.insert(u_rx.tvalid ? 1 : 0, rx_again[b]);
   if (u_chan.tvalid || u_rx.tvalid) fuzz_note("rerun_behind_shown_beat");
+  if (fuzz_trace) begin
+    $display("fuzz %0d: runs %0d to %0d again, chan shown %0d, rx shown %0d", cycle, failed, last,
+             u_chan.tvalid, u_rx.tvalid);
+  end
 endtask
 
 task automatic fuzz_abort();

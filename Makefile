@@ -15,6 +15,7 @@ RANDOM_INIT = --two-state=random:1,--two-state-module
 UNIT_TESTS = \
   fifo:dv/unit/fifo/files.f:tb_fifo:$(RANDOM_INIT),dsd_fifo \
   ram:dv/unit/ram/files.f:tb_ram \
+  ram_macros:dv/unit/ram/files_macros.f:tb_ram \
   rob:dv/unit/rob/files.f:tb_rob:$(RANDOM_INIT),dsd_rob \
   packer:dv/unit/packer/files.f:tb_packer:$(RANDOM_INIT),dsd_packer \
   job_proc:dv/unit/job_proc/files.f:tb_job_proc:$(RANDOM_INIT),dsd_job_proc \

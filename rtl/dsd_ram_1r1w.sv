@@ -41,7 +41,6 @@ module dsd_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0] read_offset;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row;
-    logic [ROW_W-1:0] read_row_q;
 
     assign write_word   = PADDED_W'(wr_data);
     assign write_offset = MACRO_ADDR_W'(wr_addr);
@@ -55,13 +54,30 @@ module dsd_ram_1r1w #(
       assign read_row  = '0;
     end
 
-    always_ff @(posedge clk) begin
-      if (rd_en) begin
-        read_row_q <= read_row;
-      end
-    end
+    // Read mux over the rows that exist, so that no row past the end is read
+    if (ROWS > 1) begin : g_read_rows
+      logic [ROW_W-1:0] read_row_q;
+      logic [WIDTH-1:0] read_data;
 
-    assign rd_data = WIDTH'(read_word[read_row_q]);
+      always_ff @(posedge clk) begin
+        if (rd_en) begin
+          read_row_q <= read_row;
+        end
+      end
+
+      always_comb begin
+        read_data = WIDTH'(read_word[0]);
+        for (int row = 1; row < ROWS; row++) begin
+          if (read_row_q == ROW_W'($unsigned(row))) begin
+            read_data = WIDTH'(read_word[row]);
+          end
+        end
+      end
+
+      assign rd_data = read_data;
+    end else begin : g_read_one_row
+      assign rd_data = WIDTH'(read_word[0]);
+    end
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_write;

@@ -54,7 +54,7 @@ TARGET_TESTS = \
 # Tests that fail today and are listed as known issues in the README
 KNOWN_ISSUES = target_ber
 
-.PHONY: all lint elab test model-selftest cases mutants formal synth-engine fuzz clean
+.PHONY: all lint elab test model-selftest cases mutants formal synth-engine fuzz gls clean
 
 all: lint elab test
 
@@ -112,6 +112,23 @@ formal:
 # One engine alone, for the four-cycle loop's timing
 synth-engine:
 	$(MAKE) synth-unit UNIT=dsd_engine
+
+# Gate-level tests of the synthesized netlist, outside CI. The netlist of make
+# synth starts from X on the ASAP7 cell models of OpenROAD-flow-scripts, without
+# timing, and on the behavioural macro models.
+GLS_NETLIST ?= $(BUILD)/synth/dsd_top/dsd_top.v
+ASAP7_CELL_MODELS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_OPTIONS = $(SIM_NETLIST_OPTIONS),-f,$(BUILD)/gls/cells.f,$(GLS_NETLIST)
+GLS_TESTS = gls_reset_known:dv/top/gls.f:tb_top:+test=reset_known,$(GLS_OPTIONS) \
+  gls_smoke:dv/top/gls.f:tb_top:+test=smoke,$(GLS_OPTIONS)
+
+gls:
+	@test -f $(GLS_NETLIST) || { echo "gls: no netlist at $(GLS_NETLIST), run make synth first"; exit 1; }
+	@mkdir -p $(BUILD)/gls
+	ls $(ASAP7_CELL_MODELS)/*RVT*.v $(ASAP7_CELL_MODELS)/empty.v > $(BUILD)/gls/cells.f
+	@start=$$(date +%s); \
+	SIM_RUN="$(SIM_RUN)" TEST_TIMEOUT=3600 dv/run_tests.sh $(BUILD)/gls 2 "" -- $(GLS_TESTS); \
+	status=$$?; echo "gls: $$(( $$(date +%s) - start )) s"; exit $$status
 
 clean:
 	rm -rf $(BUILD)

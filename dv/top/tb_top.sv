@@ -88,10 +88,15 @@ module tb_top #(
   logic [   AXIS_LLRS-1:0] m_axis_llr_tuser;
   logic                    irq;
 
+  // A synthesized netlist has no parameters and no inner signals to probe
+`ifdef DSD_NETLIST
+  dsd_top dut (
+`else
   dsd_top #(
       .NUM_ENGINES   (NUM_ENGINES),
       .HEALTH_COUNT_W(HEALTH_COUNT_W)
   ) dut (
+`endif
       .clk               (clk),
       .rst_n             (rst_n),
       .s_axil_awvalid    (s_axil_awvalid),
@@ -303,6 +308,7 @@ module tb_top #(
         tail_write_cycle = cycle;
       end
       if (m_axi_wvalid && m_axi_wready) status_write_cycles.push_back(cycle);
+`ifndef DSD_NETLIST
       if (dut.jp_regs_jobs == 2'd2) two_jobs_cycles++;
       if (!dut.rob_rot_alloc_ready) alloc_stall_cycles++;
       for (int e = 0; e < NUM_ENGINES; e++) begin
@@ -312,6 +318,56 @@ module tb_top #(
           if (cap_target > 0 && int'(dut.eng_llr_result[e].visits) >= cap_target) cap_hit_res++;
         end
       end
+`endif
+    end
+  end
+
+  // Control outputs known once out of reset. A netlist that starts from X has
+  // only its resets to bring these to known values, so every test checks them
+  // from the fourth cycle after the release on.
+  localparam int KNOWN_AFTER_RESET = 4;
+  int out_of_reset_cycles = 0;
+  longint known_checks = 0;
+  int unknown_cycles = 0;
+
+  function automatic void check_known_controls();
+    string unknown[$];
+    known_checks++;
+    if ($isunknown({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid}))
+      unknown.push_back("AXI4-Lite READY or VALID");
+    if (s_axil_bvalid && $isunknown(s_axil_bresp)) unknown.push_back("s_axil_bresp");
+    if (s_axil_rvalid && $isunknown(s_axil_rresp)) unknown.push_back("s_axil_rresp");
+    if ($isunknown({m_axi_arvalid, m_axi_rready, m_axi_awvalid, m_axi_wvalid, m_axi_bready}))
+      unknown.push_back("AXI4 READY or VALID");
+    if ($isunknown({m_axi_arid, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arcache,
+                    m_axi_arprot, m_axi_awid, m_axi_awlen, m_axi_awsize, m_axi_awburst,
+                    m_axi_awcache, m_axi_awprot, m_axi_wstrb, m_axi_wlast}))
+      unknown.push_back("AXI4 burst controls");
+    if (m_axi_arvalid && $isunknown(m_axi_araddr)) unknown.push_back("m_axi_araddr");
+    if (m_axi_awvalid && $isunknown(m_axi_awaddr)) unknown.push_back("m_axi_awaddr");
+    if ($isunknown({s_axis_chan_tready, s_axis_rx_tready, m_axis_llr_tvalid}))
+      unknown.push_back("stream TREADY or TVALID");
+    if (m_axis_llr_tvalid && $isunknown({m_axis_llr_tkeep, m_axis_llr_tlast, m_axis_llr_tuser}))
+      unknown.push_back("LLR stream TKEEP, TLAST or TUSER");
+    if ($isunknown(irq)) unknown.push_back("irq");
+    if (unknown.size() > 0) begin
+      unknown_cycles++;
+      if (unknown_cycles <= 10) begin
+        string names;
+        names = unknown[0];
+        for (int i = 1; i < unknown.size(); i++) names = {names, ", ", unknown[i]};
+        fail($sformatf("cycle %0d: unknown control outputs: %s", cycle, names));
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      out_of_reset_cycles = 0;
+    end else if (out_of_reset_cycles < KNOWN_AFTER_RESET) begin
+      out_of_reset_cycles++;
+    end else begin
+      check_known_controls();
     end
   end
 

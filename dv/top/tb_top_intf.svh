@@ -723,7 +723,12 @@ task automatic test_intf_abort_full();
   full_run = 0;
   while (full_run < 2 && cycle - start < 200_000) begin
     @(posedge clk);
+`ifdef DSD_NETLIST
+    fail("the test reads the reorder buffer's allocation ready, which a netlist does not have");
+    break;
+`else
     full_run = dut.rob_rot_alloc_ready ? 0 : full_run + 1;
+`endif
   end
   if (full_run < 2) fail("reorder buffer never filled");
 

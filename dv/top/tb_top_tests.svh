@@ -121,6 +121,15 @@ task automatic clean_job_after();
   run_until_done();
 endtask
 
+// Reset alone, for a netlist that starts from X: the control outputs are
+// checked every cycle from the fourth after the release
+task automatic test_reset_known();
+  wait_cycles(KNOWN_AFTER_RESET + 16);
+  if (known_checks < 16) fail($sformatf("control outputs checked in %0d cycles only", known_checks));
+  reg_expect(REG_ID, 32'hFFFF_FFFF, DSD_ID_VALUE, "ID");
+  reg_expect(REG_STATUS, 32'h3F7, 32'h0, "idle STATUS");
+endtask
+
 task automatic test_smoke();
   tb_job job;
   backpressure(10);
@@ -548,7 +557,12 @@ task automatic test_abort_full();
   full_run = 0;
   while (full_run < 200 && cycle - start < 200_000) begin
     @(posedge clk);
+`ifdef DSD_NETLIST
+    fail("the test reads the reorder buffer's allocation ready, which a netlist does not have");
+    break;
+`else
     full_run = dut.rob_rot_alloc_ready ? 0 : full_run + 1;
+`endif
   end
   if (full_run < 200) fail("reorder buffer never filled");
   abort_and_wait_with_sink();
@@ -990,6 +1004,7 @@ endtask
 task automatic run_test(string name);
   case (name)
     "smoke", "rand_init": test_smoke();
+    "reset_known": test_reset_known();
     "plain_random": test_plain_random();
     "back_to_back": test_back_to_back();
     "random_caps": test_random_caps();

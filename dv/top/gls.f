@@ -1,0 +1,12 @@
++define+DSD_NETLIST
+rtl/dsd_pkg.sv
+-f dv/model/model.f
+-f dv/models/macros.f
++incdir+dv/top
+dv/top/tb_top_pkg.sv
+dv/top/tb_top_expect.sv
+dv/top/tb_axi_mem.sv
+dv/top/tb_axil_master.sv
+dv/top/tb_axis_source.sv
+dv/top/tb_axis_sink.sv
+dv/top/tb_top.sv

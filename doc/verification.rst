@@ -32,6 +32,10 @@ Top-level tests     ``dv/top``                      the whole block through its 
 Bound checkers      ``dv/sva``                      concurrent assertions on every handshake, FIFO and
                                                     unit invariant, bound into every test
 Mutants             ``dv/mutants``                  30 one-line faults, each against its unit's test
+Gate-level tests    ``dv/top/gls.f``                the synthesized netlist of ``make synth`` through
+                                                    the top-level testbench, from X, on the ASAP7 cell
+                                                    models and the macro models: ``reset_known`` and
+                                                    ``smoke`` (``make gls``, outside CI)
 =================== =============================== ==================================================
 
 Invariants
@@ -47,6 +51,12 @@ on every test.
   with the engine result of the same tag.
 * Every RE leaves exactly once and in order. Tags allocated by the rotation are
   matched against the records released by the reorder buffer.
+
+The top-level testbench adds one more from the fourth cycle after every reset
+release on: every READY, VALID and ``irq`` is known, the AXI4 burst controls
+are known, and addresses, responses, TKEEP, TLAST and TUSER are known while
+their VALID is high. A netlist that starts from X has only its resets to set
+these, so the gate-level tests rely on the same check.
 
 Targets
 -------

@@ -950,6 +950,7 @@ task automatic test_ber();
   int erased;
   int count;
   real ratio;
+  logic [31:0] beat_ml;
   if (!$value$plusargs("case=%s", dir)) begin
     fail("+case=DIR missing");
     return;
@@ -987,6 +988,11 @@ task automatic test_ber();
     end
   end
   check_jobs();
+
+  // Counter paths below the stage-1 metric, capped or from an order inversion
+  reg_read(REG_COUNTER_BASE + 12'h00C, beat_ml);
+  $display("RESULT ber_counter_beat_ml=%0d res=%0d", beat_ml, job.num_res());
+
   ratio = (ml_errors > 0) ? real'(block_errors) / real'(ml_errors) : 999.0;
   $display("RESULT ber_block=%0.6f ber_ml=%0.6f bits=%0d erased_res=%0d",
            real'(block_errors) / real'(bits), real'(ml_errors) / real'(bits), bits, erased);

@@ -5,8 +5,9 @@ The plan was reviewed by engineers who had no part in it and who were given
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan and the
 requirements added the cases R2-1 to R2-5, a review of the specification
-against the requirements added R3-1 to R3-11, and a review of the changed plan
-added the R4 rows. Every row names the test or run that exercises it. Top-level
+against the requirements added R3-1 to R3-11, a review of the changed plan
+added the R4 rows, and the review of the stage-1 look-ahead added R5-1 and
+R5-2. Every row names the test or run that exercises it. Top-level
 tests are ``+test=NAME`` of ``tb_top``, unit tests are the folders of
 ``dv/unit``, and the names in parentheses are phases of a unit test.
 
@@ -125,4 +126,19 @@ R4-4  serious  With the channel stream a packet ahead,    None: both start beats
                the restart with job C, B's late y packet  report waits for it. The same holds when A
                with its start bit could pass for C's      ends on a time-out instead of an abort.
                samples.
+R5-1  serious  NS = NI = 2. A context's RE leaves a kept  A valid bit per kept sibling, cleared on     ``engine`` (stale-sibling, dropped-level,
+               level-3 sibling of metric 0.9, and its     every load, resume and re-run and when the   NT = 2 after NT = 4, QPSK all-pass and
+               next RE has interferer level 3 dropped.    sibling is visited, set only where the       R5-1 cases, four contexts filled with one
+               After the first leaf the climb takes the   look-ahead found a next child, never at a    kind before the next, from a random
+               stale sibling as known to pass: a visit at dropped level, the leaf or NT and above.     initial state), engine checker (a sibling
+               a dropped level, a path metric 0.6 too     The climb reads valid entries only.          is read only while valid), model
+               low and a false radius. A level whose last                                              self-test (look-ahead against the old
+               child was visited, NT = 2 after NT = 4 and                                              rule), ``intf_zero_tiny``,
+               unreset entries go wrong the same way.                                                  ``rand_init``
+R5-2  minor    A 16-QAM leaf with r² = 100σ²: the child   Stage 1 returns the best leaf it visits, and Model self-test (the tie case of the
+               order ties points 1 and 3 at a slightly    the detection chapter states the mismatch    detection chapter and the measured
+               different centre than their metrics do, so and its measured size ("Order and value").   bound), ``engine`` (tie-region case),
+               the look-ahead never visits the cheaper                                                 counter of counter paths below the
+               leaf and an uncapped stage 1 no longer                                                  stage-1 metric in ``target_ber``
+               returns the old result bit for bit.
 ===== ======== ========================================== ============================================ =========================================

@@ -3,6 +3,8 @@
 // The checker keeps its own group table from the intake and park handshakes
 // (open, size, slot, count, decided) and its own set of parked tags, and holds
 // the decisions, the walker and the re-run queue against them.
+`include "dsd_cover.svh"
+
 module dsd_classifier_checker
   import dsd_pkg::*;
 #(
@@ -10,6 +12,7 @@ module dsd_classifier_checker
 ) (
     input logic                            clk,
     input logic                            rst_n,
+    input job_cfg_t      [  NUM_SLOTS-1:0] jp_cfg,
     input logic                            jp_flush,
     input logic          [NUM_ENGINES-1:0] eng_cls_park_valid,
     input logic          [NUM_ENGINES-1:0] cls_eng_park_ready,
@@ -289,6 +292,86 @@ module dsd_classifier_checker
   assert property (@(posedge clk) disable iff (!rst_n) jp_flush && $past(jp_flush) |-> cls_idle)
   else $error("dsd_classifier: not idle in the second cycle of a flush");
 
+  // REs in the park table, live and as the first cycle of the last flush found
+  // them, for the testbench to compare at an abort
+  int parked_count;
+  int parked_at_flush;
+  logic parked_flush_q;
+
+  assign parked_count = $countones(parked);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) parked_flush_q <= 1'b0;
+    else parked_flush_q <= jp_flush;
+  end
+
+  always_ff @(posedge clk) begin
+    if (jp_flush && !parked_flush_q) parked_at_flush <= parked_count;
+  end
+
+  // Votes of every group from the park records, for the tie cover points
+  logic [GROUPS-1:0][NI_MAX-1:0][3:0][VOTE_W-1:0] votes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      votes_q <= '0;
+    end else if (jp_flush) begin
+      votes_q <= '0;
+    end else begin
+      if (intake_take && disp_cls_intake.open) votes_q[disp_cls_intake.cls_group] <= '0;
+      if (park_accept) begin
+        for (int i = 0; i < NI_MAX; i++) begin
+          if (park_accepted.vote[i].valid) begin
+            votes_q[park_accepted.cls_group][i][park_accepted.vote[i].modulation] <=
+                votes_q[park_accepted.cls_group][i][park_accepted.vote[i].modulation] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A tie puts V_i(l) + VBIAS level with V_i(m) for the lowest candidate l
+  // and a higher one m, on any interferer of the deciding group
+  job_cfg_t decision_cfg;
+  logic tie;
+  logic tie_three;
+  logic [CAND_W-1:0] tie_cand;
+  logic [VOTE_W-1:0] lowest_votes;
+  logic lowest_found;
+
+  assign decision_cfg = jp_cfg[shadow_slot_q[cls_disp_decision.cls_group]];
+
+  always_comb begin
+    tie = 1'b0;
+    tie_three = 1'b0;
+    tie_cand = '0;
+    lowest_votes = '0;
+    lowest_found = 1'b0;
+    for (int i = 0; i < NI_MAX; i++) begin
+      tie_cand = decision_cfg.cand[i];
+      lowest_votes = '0;
+      lowest_found = 1'b0;
+      for (int m = 0; m < 4; m++) begin
+        if (tie_cand[m] && !lowest_found) begin
+          lowest_votes = votes_q[cls_disp_decision.cls_group][i][m];
+          lowest_found = 1'b1;
+        end
+      end
+      for (int m = 0; m < 4; m++) begin
+        if (2'(i) < decision_cfg.ni && tie_cand[m] && lowest_found &&
+            (tie_cand & ((CAND_W'(1) << m) - 1'b1)) != '0 &&
+            9'(lowest_votes) + 9'(decision_cfg.vbias) ==
+            9'(votes_q[cls_disp_decision.cls_group][i][m])) begin
+          tie = 1'b1;
+          if ($countones(tie_cand) >= 3) tie_three = 1'b1;
+        end
+      end
+    end
+  end
+
+  `DSD_COVER(vote_tie, cls_disp_decision_valid && !jp_flush && tie)
+  `DSD_COVER(vote_tie_three, cls_disp_decision_valid && !jp_flush && tie_three)
+
 endmodule
 
 bind dsd_classifier dsd_classifier_checker #(
@@ -296,6 +379,7 @@ bind dsd_classifier dsd_classifier_checker #(
 ) u_dsd_classifier_checker (
     .clk                    (clk),
     .rst_n                  (rst_n),
+    .jp_cfg                 (jp_cfg),
     .jp_flush               (jp_flush),
     .eng_cls_park_valid     (eng_cls_park_valid),
     .cls_eng_park_ready     (cls_eng_park_ready),

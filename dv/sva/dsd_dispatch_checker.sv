@@ -1,4 +1,6 @@
 // Assertions for dsd_dispatch
+`include "dsd_cover.svh"
+
 module dsd_dispatch_checker
   import dsd_pkg::*;
 #(
@@ -326,6 +328,44 @@ module dsd_dispatch_checker
       end
     end
   end
+
+  // REs held in the store, live and as the first cycle of the last flush found
+  // them, for the testbench to compare at an abort
+  int held_count;
+  int held_at_flush;
+  logic held_flush_q;
+
+  assign held_count = $countones(held);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_flush_q <= 1'b0;
+    else held_flush_q <= jp_flush;
+  end
+
+  always_ff @(posedge clk) begin
+    if (jp_flush && !held_flush_q) held_at_flush <= held_count;
+  end
+
+  // Cover points
+  logic [MAX_LAYERS-1:0] desired_256qam;
+  logic [MAX_LAYERS-1:0] decided_qpsk;
+
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      desired_256qam[l] = 3'(l) < disp_eng_task.nt && !disp_eng_task.level_interferer[l] &&
+          disp_eng_task.level_mod[l] == MOD_256QAM;
+      decided_qpsk[l] = 3'(l) < disp_eng_task.nt && disp_eng_task.level_interferer[l] &&
+          !disp_eng_task.drop[l] && disp_eng_task.alphabet[l] == CAND_W'(1);
+    end
+  end
+
+  `DSD_COVER(resume, task_handshake && !jp_flush && disp_eng_task.run == RUN_RESUME)
+  `DSD_COVER(rerun, task_handshake && !jp_flush && disp_eng_task.run == RUN_DECIDED &&
+                    disp_eng_task.visits_start != '0)
+  `DSD_COVER(held_released, release_take && !jp_flush)
+  `DSD_COVER(qam256_beside_qpsk, task_handshake && !jp_flush &&
+                                 disp_eng_task.run != RUN_EXTENDED && desired_256qam != '0 &&
+                                 decided_qpsk != '0)
 
 endmodule
 

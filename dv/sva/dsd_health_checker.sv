@@ -1,4 +1,6 @@
 // Assertions for dsd_health
+`include "dsd_cover.svh"
+
 module dsd_health_checker
   import dsd_pkg::*;
 #(
@@ -81,6 +83,15 @@ module dsd_health_checker
     assert property (@(posedge clk) health_regs_counters[index] == '0)
     else $error("dsd_health: reserved word %0d reads nonzero", index);
   end
+
+  // Cover point: a counter stopped at its largest value
+  logic [NUM_COUNTERS-1:0] at_max;
+
+  for (genvar counter = 0; counter < NUM_COUNTERS; counter++) begin : g_at_max
+    assign at_max[counter] = count_q[counter] == COUNT_MAX;
+  end
+
+  `DSD_COVER(counter_saturated, at_max != '0)
 
 endmodule
 

@@ -1,4 +1,6 @@
 // Assertions for dsd_job_proc
+`include "dsd_cover.svh"
+
 module dsd_job_proc_checker
   import dsd_pkg::*;
 (
@@ -323,6 +325,22 @@ module dsd_job_proc_checker
   assert_head_slot_occupied :
   assert property (@(posedge clk) disable iff (!rst_n) |occupied |-> occupied[head_slot])
   else $error("dsd_job_proc: the oldest slot is empty while another is occupied");
+
+  // Cover points: every completion code, in the status record or, for a bus
+  // error, in the interrupt it raises instead
+  logic status_beat;
+  status_e status_code;
+
+  assign status_beat = m_axi_wvalid && m_axi_wready;
+  assign status_code = status_e'(m_axi_wdata[3:0]);
+
+  `DSD_COVER(status_ok, status_beat && status_code == STATUS_OK)
+  `DSD_COVER(status_field_error, status_beat && status_code == STATUS_FIELD_ERROR)
+  `DSD_COVER(status_bus_error, jp_regs_irq_set[IRQ_BUS_ERROR])
+  `DSD_COVER(status_length_error, status_beat && status_code == STATUS_LENGTH_ERROR)
+  `DSD_COVER(status_framing_error, status_beat && status_code == STATUS_FRAMING_ERROR)
+  `DSD_COVER(status_input_timeout, status_beat && status_code == STATUS_INPUT_TIMEOUT)
+  `DSD_COVER(status_aborted, status_beat && status_code == STATUS_ABORTED)
 
 endmodule
 

@@ -1,4 +1,6 @@
 // Assertions for dsd_llr
+`include "dsd_cover.svh"
+
 module dsd_llr_checker
   import dsd_pkg::*;
 #(
@@ -179,6 +181,23 @@ module dsd_llr_checker
       end
     end
   end
+
+  // Cover points: result flags and saturations as the health unit takes them,
+  // and every erase reason of an erasure taken from the dispatcher
+  `DSD_COVER(s1_cap_end, llr_health_result_valid && llr_health_result.s1_cap_hit)
+  `DSD_COVER(s2_cap_end, llr_health_result_valid && llr_health_result.s2_cap_hit)
+  `DSD_COVER(lmax_prune, llr_health_result_valid && llr_health_result.prunes != '0)
+  `DSD_COVER(counter_below_s1, llr_health_result_valid && llr_health_result.counter_beat_ml)
+  `DSD_COVER(llr_saturation, llr_health_saturations != '0)
+
+  `DSD_COVER(erase_sigma0, erase_handshake && !jp_flush && disp_llr_erase.erase[ERASE_SIGMA0])
+  `DSD_COVER(erase_saturated,
+             erase_handshake && !jp_flush && disp_llr_erase.erase[ERASE_SATURATED])
+  `DSD_COVER(erase_missing, erase_handshake && !jp_flush && disp_llr_erase.erase[ERASE_MISSING])
+  `DSD_COVER(erase_framing, erase_handshake && !jp_flush && disp_llr_erase.erase[ERASE_FRAMING])
+  `DSD_COVER(erase_ill_cond,
+             erase_handshake && !jp_flush && disp_llr_erase.erase[ERASE_ILL_COND])
+  `DSD_COVER(erase_numeric, erase_handshake && !jp_flush && disp_llr_erase.erase[ERASE_NUMERIC])
 
 endmodule
 

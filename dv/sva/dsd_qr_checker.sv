@@ -1,4 +1,6 @@
 // Assertions for dsd_qr
+`include "dsd_cover.svh"
+
 module dsd_qr_checker
   import dsd_pkg::*;
 (
@@ -185,6 +187,21 @@ module dsd_qr_checker
   assert_no_accept_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) jp_flush |-> !qr_inbuf_ready)
   else $error("dsd_qr: group accepted during flush");
+
+  // Cover point: a group of a job whose channel has a column of zeros in use
+  logic [MAX_LAYERS-1:0] zero_column;
+
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      zero_column[l] = 3'(l) < jp_cfg[inbuf_qr_group.slot].nt;
+      for (int r = 0; r < NUM_RX; r++) begin
+        if (inbuf_qr_group.h[r][l] != '0) zero_column[l] = 1'b0;
+      end
+    end
+  end
+
+  `DSD_COVER(zero_column, inbuf_qr_valid && qr_inbuf_ready && !jp_flush &&
+                          inbuf_qr_group.erase == '0 && zero_column != '0)
 
 endmodule
 

@@ -3,6 +3,8 @@
 // The checker keeps its own count of allocated and released tags, the
 // metadata of every tag in flight and whether its result has been taken, and
 // compares each release record with them.
+`include "dsd_cover.svh"
+
 module dsd_rob_checker
   import dsd_pkg::*;
 (
@@ -160,6 +162,17 @@ module dsd_rob_checker
       rob_pack_release
   ))
   else $error("dsd_rob: release record changed before it was taken");
+
+  // Cover points
+  logic flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_q <= 1'b0;
+    else flush_q <= jp_flush;
+  end
+
+  `DSD_COVER(abort_rob_full, jp_flush && !flush_q && occupancy_q == DEPTH_COUNT)
+  `DSD_COVER(erase_abort, release_pop && jp_flush && rob_pack_release.erase)
 
 endmodule
 

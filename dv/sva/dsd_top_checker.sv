@@ -2,6 +2,8 @@
 // in-order release of every tag, and stable handshakes on every port.
 // In interference mode the budget covers every run of an RE (extended, resume
 // and re-run) and the LLRs cover the desired levels below ns.
+`include "dsd_cover.svh"
+
 module dsd_top_checker
   import dsd_pkg::*;
 #(
@@ -201,6 +203,7 @@ module dsd_top_checker
   logic [CAP_W-1:0] task_start[ROB_DEPTH];
   logic [2:0] task_ns[ROB_DEPTH];
   run_e task_run[ROB_DEPTH];
+  logic [T1_W-1:0] task_t1[ROB_DEPTH];
   logic task_seen[ROB_DEPTH];
   logic [MAX_LAYERS-1:0][BITS_MAX-1:0] result_label[ROB_DEPTH];
   logic [MAX_LAYERS-1:0][BITS_MAX-1:0][DELTA_W-1:0] result_delta[ROB_DEPTH];
@@ -334,6 +337,7 @@ module dsd_top_checker
           task_start[disp_eng_task.tag.index] = disp_eng_task.visits_start;
           task_ns[disp_eng_task.tag.index]    = disp_eng_task.ns;
           task_run[disp_eng_task.tag.index]   = disp_eng_task.run;
+          task_t1[disp_eng_task.tag.index]    = disp_eng_task.t1;
           task_seen[disp_eng_task.tag.index]  = 1;
         end
       end
@@ -492,6 +496,49 @@ module dsd_top_checker
       end
     end
   end
+
+  // Cover points
+
+  `DSD_COVER(stall_axil_aw, s_axil_awvalid && !s_axil_awready)
+  `DSD_COVER(stall_axil_w, s_axil_wvalid && !s_axil_wready)
+  `DSD_COVER(stall_axil_b, s_axil_bvalid && !s_axil_bready)
+  `DSD_COVER(stall_axil_ar, s_axil_arvalid && !s_axil_arready)
+  `DSD_COVER(stall_axil_r, s_axil_rvalid && !s_axil_rready)
+  `DSD_COVER(stall_axi_ar, m_axi_arvalid && !m_axi_arready)
+  `DSD_COVER(stall_axi_r, m_axi_rvalid && !m_axi_rready)
+  `DSD_COVER(stall_axi_aw, m_axi_awvalid && !m_axi_awready)
+  `DSD_COVER(stall_axi_w, m_axi_wvalid && !m_axi_wready)
+  `DSD_COVER(stall_axi_b, m_axi_bvalid && !m_axi_bready)
+  `DSD_COVER(stall_chan, s_axis_chan_tvalid && !s_axis_chan_tready)
+  `DSD_COVER(stall_rx, s_axis_rx_tvalid && !s_axis_rx_tready)
+  `DSD_COVER(stall_llr, m_axis_llr_tvalid && !m_axis_llr_tready)
+
+  // Every modulation at every level of a task taken by an engine
+  logic task_taken;
+  logic first_descent_cap;
+
+  assign task_taken = |(disp_eng_valid & eng_disp_ready);
+
+  for (genvar level = 0; level < MAX_LAYERS; level++) begin : g_cover_level
+    for (genvar m = 0; m < 4; m++) begin : g_mod
+      `DSD_COVER_AS(cover_level_mod, $sformatf("level%0d_%s", level, dsd_cover_pkg::mod_name(m)),
+                    task_taken && !jp_flush && 3'(level) < disp_eng_task.nt &&
+                    !disp_eng_task.drop[level] && disp_eng_task.level_mod[level] == mod_e'(m))
+    end
+  end
+
+  // Stage-1 cap on a task whose T1 equals NT, so the first descent used it up
+  always_comb begin
+    first_descent_cap = 1'b0;
+    for (int e = 0; e < NUM_ENGINES; e++) begin
+      if (eng_llr_valid[e] && llr_eng_ready[e] && eng_llr_result[e].s1_cap_hit &&
+          task_t1[eng_llr_result[e].tag.index] == T1_W'(eng_llr_result[e].nt)) begin
+        first_descent_cap = 1'b1;
+      end
+    end
+  end
+
+  `DSD_COVER(cap_first_descent, first_descent_cap && !jp_flush)
 
 endmodule
 

@@ -1,6 +1,8 @@
 -f rtl/dsd.f
 -f dv/model/model.f
 +incdir+dv/top
++incdir+dv/sva
+dv/sva/dsd_cover_pkg.sv
 dv/sva/dsd_fifo_checker.sv
 dv/sva/dsd_regs_checker.sv
 dv/sva/dsd_job_proc_checker.sv

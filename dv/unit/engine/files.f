@@ -5,6 +5,8 @@ rtl/dsd_node_entry.sv
 rtl/dsd_s1_engine.sv
 rtl/dsd_s2_engine.sv
 rtl/dsd_engine.sv
++incdir+dv/sva
+dv/sva/dsd_cover_pkg.sv
 dv/sva/dsd_engine_checker.sv
 -f dv/model/model.f
 dv/unit/engine/tb_engine_model.cpp

@@ -5,6 +5,8 @@ rtl/dsd_input_chan.sv
 rtl/dsd_input_group.sv
 rtl/dsd_input_rx.sv
 rtl/dsd_input_buf.sv
++incdir+dv/sva
+dv/sva/dsd_cover_pkg.sv
 dv/sva/dsd_fifo_checker.sv
 dv/sva/dsd_input_buf_checker.sv
 dv/unit/input_buf/tb_input_buf.sv

@@ -8,5 +8,7 @@ rtl/dsd_qr_gram.sv
 rtl/dsd_qr_solve.sv
 rtl/dsd_qr_update.sv
 rtl/dsd_qr.sv
++incdir+dv/sva
+dv/sva/dsd_cover_pkg.sv
 dv/sva/dsd_qr_checker.sv
 dv/unit/qr/tb_qr.sv

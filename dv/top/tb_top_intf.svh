@@ -693,25 +693,59 @@ task automatic test_intf_rerun_cap();
   if (at_cap == 0) fail("no re-run reached the cap");
 endtask
 
-// Abort with every reorder entry in use while REs are parked and held, then
-// a clean job
+// Parked and held REs as the model predicts them when the REs before tag
+// end_re have been admitted and the block is quiet. A group whose whole window
+// was admitted has decided, so only the voters of a cut window stay parked,
+// and REs after a window wait in the store only while their group has not
+// decided.
+function automatic void intf_predict_waiting(tb_job job, int end_re, output int parked,
+                                             output int held);
+  parked = 0;
+  held = 0;
+  foreach (job.model_groups[g]) begin
+    int first;
+    int window_end;
+    first = job.model_groups[g].first_re;
+    window_end = first + job.model_groups[g].size;
+    if (window_end <= end_re) continue;
+    for (int re = first; re < end_re && re < first + job.model_groups[g].res; re++) begin
+      if (re < window_end) parked += int'(job.model_resume[re] || job.model_rerun[re]);
+      else held += int'(!job.model_erase[re]);
+    end
+  end
+endfunction
+
+// Abort with every reorder entry in use and voters parked, once the block is
+// quiet, then a clean job. Groups are 4 PRBs with N = 44, and PRBs 10 and 11
+// have sigma^2 = 0, so the full reorder buffer cuts the window of group 2
+// (REs 96 to 139) among abstaining REs wherever the packer's share of the
+// released REs ends, up to 11 REs.
 task automatic test_intf_abort_full();
+  localparam int PACKER_SHARE_MAX = 11;
   tb_job job;
   tb_job clean;
   longint start;
   int full_run;
-  logic [31:0] data;
-  longint voters;
-  longint runs;
+  int quiet_run;
+  int parked_before;
+  int held_before;
+  int parked_at_abort;
+  int held_at_abort;
+  int parked_expected;
+  int held_expected;
+  int packer_share;
   backpressure(5);
   configure();
-  job = intf_job(2, 2, 1, CAND_QPSK_16QAM, CAND_QPSK_16QAM, 16, 1, 1, 8);
-  job.t1 = 255;
-  job.b[2] = 8;
-  job.b[3] = 8;
-  job.lmax = 1000 * 64;
+  job = intf_job(2, 2, 1, CAND_QPSK_16QAM, CAND_QPSK_16QAM, 16, 1, 4, 44);
+  job.t1 = 40;
+  job.b[2] = 4;
+  job.b[3] = 4;
   intf_plan_groups(job);
-  intf_fill(job, 6.0);
+  intf_fill(job, 20.0);
+  for (int prb = 10; prb <= 11; prb++) begin
+    job.sigma2[prb] = 0;
+    for (int s = 0; s < RES_PER_PRB; s++) job.erase_missing[prb*RES_PER_PRB+s] = 1;
+  end
   job.build_packets();
   job.check_mode = CHECK_ABORT;
   job.exp_code = STATUS_ABORTED;
@@ -719,6 +753,8 @@ task automatic test_intf_abort_full();
   intf_cross_check(job);
   u_sink.hold = 1;
   kick();
+
+  // full reorder buffer, then no task, result or park record for 4000 cycles
   start = cycle;
   full_run = 0;
   while (full_run < 2 && cycle - start < 200_000) begin
@@ -726,9 +762,22 @@ task automatic test_intf_abort_full();
     full_run = dut.rob_rot_alloc_ready ? 0 : full_run + 1;
   end
   if (full_run < 2) fail("reorder buffer never filled");
+  quiet_run = 0;
+  while (quiet_run < 4000 && cycle - start < 400_000) begin
+    @(posedge clk);
+    if ((dut.disp_eng_valid & dut.eng_disp_ready) != '0 ||
+        (dut.eng_llr_valid & dut.llr_eng_ready) != '0 ||
+        (dut.eng_cls_park_valid & dut.cls_eng_park_ready) != '0 || dut.cls_disp_rerun_valid) begin
+      quiet_run = 0;
+    end else begin
+      quiet_run++;
+    end
+  end
+  if (quiet_run < 4000) fail("the block never became quiet with the sink held");
+  if (dut.rob_rot_alloc_ready) fail("reorder buffer no longer full before the abort");
+  parked_before = dut.u_classifier.u_dsd_classifier_checker.parked_count;
+  held_before = dut.u_dispatch.u_dsd_dispatch_checker.held_count;
 
-  // voters that never ran again were parked at the abort; every voter votes
-  // for at least one interferer, so the larger vote sum bounds them from below
   reg_write(REG_CTRL, 32'h3);
   wait_cycles(300);
   u_sink.hold = 0;
@@ -738,22 +787,8 @@ task automatic test_intf_abort_full();
     if (!seen) fail("ABORT_DONE never set");
   end
   reg_expect(REG_CTRL, 32'h3, 32'h0, "after abort");
-  voters = 0;
-  for (int i = 0; i < NI_MAX; i++) begin
-    longint sum;
-    sum = 0;
-    for (int m = 0; m < 4; m++) begin
-      reg_read(REG_VOTES + AXIL_ADDR_W'(4 * (4 * i + m)), data);
-      sum += longint'(data);
-    end
-    if (sum > voters) voters = sum;
-  end
-  reg_read(REG_RERUNS, data);
-  runs = longint'(data);
-  reg_read(REG_RESUMES, data);
-  runs += longint'(data);
-  $display("RESULT intf_abort_full parked_at_abort=%0d voters=%0d", voters - runs, voters);
-  if (voters - runs <= 0) fail("no RE was parked when the abort came");
+  parked_at_abort = dut.u_classifier.u_dsd_classifier_checker.parked_at_flush;
+  held_at_abort = dut.u_dispatch.u_dsd_dispatch_checker.held_at_flush;
 
   clean = intf_job(2, 2, 1, CAND_QPSK_16QAM, CAND_QPSK_16QAM, 2, 1, 1, 16);
   intf_plan_groups(clean);
@@ -765,6 +800,26 @@ task automatic test_intf_abort_full();
   kick();
   run_until_done();
   check_jobs();
+
+  // The packet holds the REs released before the abort and then the 128
+  // that the abort erased, so its length gives the admitted REs
+  packer_share = job.got_output_res - ROB_DEPTH;
+  if (!job.got_status || packer_share < 0 || packer_share > PACKER_SHARE_MAX) begin
+    fail($sformatf("aborted packet holds %0d REs, expected %0d to %0d", job.got_output_res,
+                   ROB_DEPTH, ROB_DEPTH + PACKER_SHARE_MAX));
+  end
+  intf_predict_waiting(job, job.got_output_res, parked_expected, held_expected);
+  $display("RESULT intf_abort_full admitted=%0d parked=%0d held=%0d expected_parked=%0d expected_held=%0d",
+           job.got_output_res, parked_at_abort, held_at_abort, parked_expected, held_expected);
+  if (parked_expected == 0) fail("the stimulus leaves no voter parked");
+  if (parked_at_abort != parked_expected || parked_before != parked_expected) begin
+    fail($sformatf("%0d REs parked at the abort (%0d while quiet), model %0d", parked_at_abort,
+                   parked_before, parked_expected));
+  end
+  if (held_at_abort != held_expected || held_before != held_expected) begin
+    fail($sformatf("%0d REs held at the abort (%0d while quiet), model %0d", held_at_abort,
+                   held_before, held_expected));
+  end
 endtask
 
 // Reset with interference jobs in flight, then an interference job and a

@@ -40,15 +40,18 @@ module tb_axil_master
     arprot  = '0;
   end
 
-  // Both response channels are always ready outside reset, so that no two
-  // tasks in a row drive the same READY in one time step.
+  // Both response READYs come from this block alone, so that no two tasks in
+  // a row drive the same READY in one time step. They are high outside reset
+  // unless a test sets resp_stall, the percentage of cycles each is dropped.
+  int resp_stall = 0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bready <= 0;
       rready <= 0;
     end else begin
-      bready <= 1;
-      rready <= 1;
+      bready <= resp_stall == 0 || $urandom_range(99) >= resp_stall;
+      rready <= resp_stall == 0 || $urandom_range(99) >= resp_stall;
     end
   end
 
@@ -104,7 +107,7 @@ module tb_axil_master
         drop();
         return;
       end
-    end while (!bvalid);
+    end while (!(bvalid && bready));
     if (bresp != 2'b00) begin
       $error("axil: write of %h answered %0d", addr, bresp);
       errors++;
@@ -123,7 +126,7 @@ module tb_axil_master
       end
     end while (!arready);
     arvalid <= 0;
-    while (!rvalid) begin
+    while (!(rvalid && rready)) begin
       @(posedge clk);
       if (!rst_n) begin
         drop();

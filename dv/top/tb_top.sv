@@ -705,9 +705,65 @@ module tb_top #(
     while (packets.size() > 0) void'(packets.pop_front());
   endfunction
 
+  // Cover points each test must hit, with +cover=NAME+NAME adding more
+
+  function automatic void cover_plan(string test, ref string names[$]);
+    string extra;
+    case (test)
+      "smoke": names = '{"status_ok", "stall_chan", "stall_rx", "stall_llr"};
+      "plain_random": begin
+        for (int level = 0; level < MAX_LAYERS; level++) begin
+          for (int mod = 0; mod < 4; mod++) begin
+            names.push_back($sformatf("level%0d_%s", level, dsd_cover_pkg::mod_name(mod)));
+          end
+        end
+        names.push_back("stall_axi_ar");
+        names.push_back("stall_axi_aw");
+        names.push_back("stall_axi_w");
+      end
+      "random_caps": names = '{"s1_cap_end", "lmax_prune", "counter_below_s1", "llr_saturation"};
+      "t1_eq_nt": names = '{"cap_first_descent", "s1_cap_end"};
+      "zero_column": names = '{"zero_column", "erase_ill_cond"};
+      "tiny_column": names = '{"erase_ill_cond", "erase_numeric"};
+      "sigma0_sat": names = '{"erase_sigma0", "erase_saturated"};
+      "lost_tlast": names = '{"erase_missing", "status_length_error"};
+      "short_long": names = '{"erase_missing", "status_length_error"};
+      "lost_packet": names = '{"erase_framing", "status_framing_error"};
+      "input_timeout": names = '{"erase_missing", "status_input_timeout"};
+      "abort_mid": names = '{"erase_abort", "status_aborted"};
+      "abort_full": names = '{"abort_rob_full", "erase_abort", "status_aborted"};
+      "registers": names = '{"stall_axil_b", "stall_axil_r"};
+      "field_error": names = '{"status_field_error"};
+      "bus_error": names = '{"status_bus_error"};
+      "reset_traffic": names = '{"stall_axil_aw", "stall_axil_w", "stall_axil_ar"};
+      "counters_sat": names = '{"counter_saturated"};
+      "intf_basic": names = '{"resume", "rerun", "held_released"};
+      "intf_tie": names = '{"vote_tie", "vote_tie_three"};
+      "intf_256_qpsk": names = '{"qam256_beside_qpsk"};
+      "intf_zero_tiny": names = '{"zero_column"};
+      "intf_rerun_cap": names = '{"rerun", "s2_cap_end"};
+      "intf_abort_full": names = '{"abort_rob_full", "erase_abort", "erase_sigma0", "resume",
+                                   "held_released"};
+      default: ;
+    endcase
+    if ($value$plusargs("cover=%s", extra)) dsd_cover_pkg::split(extra, names);
+  endfunction
+
+  function automatic void check_cover();
+    string listed[$];
+    string missed[$];
+    cover_plan(test_name, listed);
+    dsd_cover_pkg::report(listed, missed);
+    foreach (missed[i]) begin
+      fail($sformatf("cover point %s %s", missed[i],
+                     dsd_cover_pkg::declared(missed[i]) ? "never hit" : "does not exist"));
+    end
+  endfunction
+
   // Common endings
 
   task automatic finish_test();
+    check_cover();
     if (u_axil.errors != 0) fail("AXI4-Lite errors");
     if (u_mem.protocol_errors != 0) fail("AXI4 write bursts without WLAST");
     if (intf_model_faults != 0) fail($sformatf("%0d model calls disagree with the testbench's rules",

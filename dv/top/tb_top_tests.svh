@@ -138,6 +138,9 @@ endtask
 
 task automatic test_plain_random();
   backpressure(20);
+  u_mem.ar_stall = 50;
+  u_mem.aw_stall = 50;
+  u_mem.w_stall = 50;
   next_seq = 65530;
   configure();
   for (int j = 0; j < 12; j++) begin
@@ -149,6 +152,9 @@ task automatic test_plain_random();
     submit(job);
     if (j == 5) kick();
   end
+
+  // every modulation on all four layers, so on every level whatever the order
+  for (int mod = 0; mod < 4; mod++) submit(plain_job(4, mod, 1, 1, 20.0 + 4.0 * mod));
   kick();
   run_until_done();
   check_jobs();
@@ -609,6 +615,7 @@ task automatic test_registers();
   longint start;
   bit irq_rose;
   backpressure(10);
+  u_axil.resp_stall = 30;
   reg_expect(REG_ID, 32'hFFFF_FFFF, DSD_ID_VALUE, "ID");
   reg_expect(REG_CTRL, 32'hFFFF_FFFF, 32'h0, "CTRL reset value");
   reg_expect(REG_STATUS, 32'hFFFF_FFFF, 32'h0, "STATUS reset value");
@@ -823,8 +830,12 @@ task automatic test_reset_traffic();
   #1;
   foreach (job_c.chan_pkt[i]) u_chan.push(job_c.chan_pkt[i]);
   foreach (job_c.rx_pkt[i]) u_rx.push(job_c.rx_pkt[i]);
-  u_axil.read(REG_ID, data);
+  fork
+    u_axil.read(REG_ID, data);
+    u_axil.write(REG_IRQ_ENABLE, 32'hF);
+  join
   if (data != DSD_ID_VALUE) fail($sformatf("ID after reset reads %h", data));
+  reg_expect(REG_IRQ_ENABLE, 32'hF, 32'hF, "IRQ_ENABLE written in the first cycle after reset");
   reg_expect(REG_RING_HEAD, 32'hFFFF, 32'h0, "RING_HEAD after reset");
   reg_expect(REG_CTRL, 32'h3, 32'h0, "CTRL after reset");
   configure();

@@ -29,7 +29,7 @@ DR-4  serious  Erasures that skip tag allocation overtake Every group passes the
 DR-5  serious  Voters park while erasures fill the        Vote window of the first N REs (N at most    ``intf_window`` (erasures in windows,
                reorder buffer, so later voters never get  64), erasures abstain.                       windows without votes),
                a tag.                                                                                  ``intf_abort_full`` (every reorder entry
-                                                                                                       in use with REs parked and held)
+                                                                                                       in use, parked count exact)
 DR-6  serious  An all-zero column passes an absolute      Relative test r_kk² - σ²α² ≤ ILL·σ²α².       ``zero_column`` (three noise levels),
                ill-conditioning test at high noise.                                                    ``qr``
 DR-7  serious  A lost TLAST lets one job swallow the next Start bit on both streams, sequence number    ``lost_tlast``, ``lost_packet``,

@@ -30,7 +30,8 @@ Top-level tests     ``dv/top``                      the whole block through its 
                                                     job-level model, every port with random
                                                     backpressure
 Bound checkers      ``dv/sva``                      concurrent assertions on every handshake, FIFO and
-                                                    unit invariant, bound into every test
+                                                    unit invariant, bound into every test, and the
+                                                    cover points
 Mutants             ``dv/mutants``                  30 one-line faults, each against its unit's test
 =================== =============================== ==================================================
 
@@ -95,6 +96,128 @@ the metric.
 Cover points
 ------------
 
+A cover point is a ``cover property`` in one of the bound checkers of
+``dv/sva``, written with the ``DSD_COVER`` macro of ``dv/sva/dsd_cover.svh``.
+The macro declares the point by name in ``dsd_cover_pkg`` at time 0, and its
+pass action adds one to the point's count on every cycle the expression holds,
+so the 16 engine checkers, for example, add into one count. Each property is a
+single clocked expression without sequence operators, so the simulator and
+Verilator (with ``--coverage-user``) take the same code. A new point in a
+checker needs the include and one line:
+
+.. code-block:: systemverilog
+
+   `include "dsd_cover.svh"
+   ...
+   `DSD_COVER(s1_cap_end, llr_health_result_valid && llr_health_result.s1_cap_hit)
+
+At the end of every top-level test the testbench prints one ``COVER name
+hits`` line per declared point, marked ``listed`` where the test is listed for
+it, and fails the test when a listed point has no hit or was never declared.
+The lists are in ``cover_plan`` in ``dv/top/tb_top.sv``, and ``+cover=a+b``
+adds points for one run. A point listed for a test below was seen hit by that
+test on seed 1 in ``make test``.
+
+=========================== ===================================================== ========================
+Point                       Observed (checker: expression)                        Test
+=========================== ===================================================== ========================
+``cap_first_descent``       top: a result with ``s1_cap_hit`` whose task had      ``t1_eq_nt``
+                            T1 = NT
+``vote_tie``                classifier: a decision where V_i(l) + VBIAS = V_i(m)  ``intf_tie``
+                            for the lowest candidate l and a higher m
+``vote_tie_three``          classifier: such a tie on an interferer with three or ``intf_tie``
+                            four candidates
+``zero_column``             QR: a group without input erasure taken with a        ``zero_column``,
+                            column below NT all zero                              ``intf_zero_tiny``
+``qam256_beside_qpsk``      dispatcher: a decided, resumed or re-run task with a  ``intf_256_qpsk``
+                            desired 256-QAM level and an interferer level decided
+                            QPSK
+``abort_rob_full``          reorder buffer: first cycle of a flush with 128       ``abort_full``,
+                            entries in use                                        ``intf_abort_full``
+``level<k>_<mod>``          top: a task taken by an engine with level k < NT, not ``plain_random``
+(16 points)                 dropped, of modulation qpsk, 16qam, 64qam or 256qam
+``s1_cap_end``              LLR unit: a result taken with ``s1_cap_hit``          ``t1_eq_nt``,
+                                                                                  ``random_caps``
+``s2_cap_end``              LLR unit: a result taken with ``s2_cap_hit``          ``intf_rerun_cap``
+``lmax_prune``              LLR unit: a result taken with a nonzero prune count   ``random_caps``
+``counter_below_s1``        LLR unit: a result taken with ``counter_beat_ml``     ``random_caps``
+``llr_saturation``          LLR unit: a magnitude cut to 127                      ``random_caps``
+``erase_sigma0``            LLR unit: an erasure taken with ERASE_SIGMA0          ``sigma0_sat``,
+                                                                                  ``intf_abort_full``
+``erase_saturated``         LLR unit: an erasure taken with ERASE_SATURATED       ``sigma0_sat``
+``erase_missing``           LLR unit: an erasure taken with ERASE_MISSING         ``lost_tlast``,
+                                                                                  ``short_long``,
+                                                                                  ``input_timeout``
+``erase_framing``           LLR unit: an erasure taken with ERASE_FRAMING         ``lost_packet``
+``erase_ill_cond``          LLR unit: an erasure taken with ERASE_ILL_COND        ``zero_column``,
+                                                                                  ``tiny_column``
+``erase_numeric``           LLR unit: an erasure taken with ERASE_NUMERIC         ``tiny_column``
+``erase_abort``             reorder buffer: an erased release during a flush      ``abort_mid``,
+                                                                                  ``abort_full``,
+                                                                                  ``intf_abort_full``
+``status_ok``               job processor: a status beat with code OK             ``smoke``
+``status_field_error``      job processor: a status beat with FIELD_ERROR         ``field_error``
+``status_bus_error``        job processor: the BUS_ERROR interrupt, because that  ``bus_error``
+                            code is never written
+``status_length_error``     job processor: a status beat with LENGTH_ERROR        ``lost_tlast``,
+                                                                                  ``short_long``
+``status_framing_error``    job processor: a status beat with FRAMING_ERROR       ``lost_packet``
+``status_input_timeout``    job processor: a status beat with INPUT_TIMEOUT       ``input_timeout``
+``status_aborted``          job processor: a status beat with ABORTED             ``abort_mid``,
+                                                                                  ``abort_full``
+``stall_axil_aw``,          top: AWVALID and WVALID of the register port held     ``reset_traffic``
+``stall_axil_w``            while its READY is low (a write in the first cycle
+                            after reset)
+``stall_axil_ar``           top: ARVALID held while ARREADY is low                ``reset_traffic``
+``stall_axil_b``,           top: BVALID and RVALID held while the master's READY  ``registers``
+``stall_axil_r``            is low (30 % response stalls)
+``stall_axi_ar``,           top: ARVALID, AWVALID and WVALID of the AXI4 master   ``plain_random``
+``stall_axi_aw``,           held while the memory's READY is low (50 % stalls)
+``stall_axi_w``
+``stall_axi_r``,            top: RVALID and BVALID held while the block's READY   none, see below
+``stall_axi_b``             is low
+``stall_chan``,             top: TVALID held while TREADY is low on the channel,  ``smoke``,
+``stall_rx``,               sample and LLR streams                                ``plain_random``
+``stall_llr``
+``resume``                  dispatcher: a resume task taken                       ``intf_basic``,
+                                                                                  ``intf_abort_full``
+``rerun``                   dispatcher: a decided task with a nonzero starting    ``intf_basic``,
+                            visit count taken                                     ``intf_rerun_cap``
+``held_released``           dispatcher: a released RE taken from the store        ``intf_basic``,
+                                                                                  ``intf_abort_full``
+``counter_saturated``       health: a counter at 2^HEALTH_COUNT_W - 1             ``counters_sat``
+``s1_climb_levels``         engine: a stage-1 decision that climbs more than one  engine checker, with the
+                            level                                                 new stage-1 rule
+``s1_stale_sibling``        engine: a kept sibling that fails the radius when the engine checker, with the
+                            climb reads it                                        new stage-1 rule
+=========================== ===================================================== ========================
+
+The block holds RREADY and BREADY of its AXI4 master high outside reset in
+every top-level test, so ``stall_axi_r`` and ``stall_axi_b`` are counted but
+listed for no test. The stimulus can reach them only if the block ever drops
+those READYs. The last two rows belong to the engine's stage-1 rule and are
+added to the engine's checker with it, so no test lists them yet.
+
+``intf_abort_full`` checks the parked and held REs at the abort exactly. The
+sink holds still from the start, so the reorder buffer fills and stays full,
+and the test waits until no task, result or park record has moved for 4,000
+cycles. The classifier's and the dispatcher's checkers then give the number of
+parked tags and held REs, and again as the first cycle of the flush found
+them. The model predicts both from the REs admitted: a group whose whole
+window was admitted has decided, so its REs are neither parked nor held, and
+the voters of a window that the full buffer cuts stay parked. The admitted
+REs are the packet's length, since the packet holds the REs released before
+the abort and then the 128 the abort erased. The job's groups are 4 PRBs with
+N = 44 and PRBs 10 and 11 have σ² = 0, so the cut falls among abstaining REs
+of group 2 for any packet of 128 to 139 REs, and the test fails outside that
+range. Seed 1 gives 137 REs, 24 parked and none held. No RE can be held at a
+quiet abort, because a held RE's window is older and fully admitted, so the
+held count is checked against zero here, and ``held_released`` shows REs
+being held during the run.
+
+Directed cases
+--------------
+
 Every unit test reports the events it must reach and fails when one is never
 reached. The top-level tests reach each corner case of the requirements by
 construction.
@@ -143,7 +266,7 @@ group that ends inside its window           ``intf_window``
 window without votes                        ``intf_window``
 voter re-run to the cap                     ``intf_rerun_cap``
 abort with every reorder entry in use and   ``intf_abort_full``
-REs parked and held
+voters parked, counts exact
 reset with interference jobs in flight      ``intf_reset``
 every descriptor check with NI > 0          ``intf_fields``
 =========================================== =========================================

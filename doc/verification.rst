@@ -102,8 +102,8 @@ The macro declares the point by name in ``dsd_cover_pkg`` at time 0, and its
 pass action adds one to the point's count on every cycle the expression holds,
 so the 16 engine checkers, for example, add into one count. Each property is a
 single clocked expression without sequence operators, so the simulator and
-Verilator (with ``--coverage-user``) take the same code. A new point in a
-checker needs the include and one line:
+Verilator take the same code. A new point in a checker needs the include and
+one line:
 
 .. code-block:: systemverilog
 
@@ -210,10 +210,10 @@ REs are the packet's length, since the packet holds the REs released before
 the abort and then the 128 the abort erased. The job's groups are 4 PRBs with
 N = 44 and PRBs 10 and 11 have σ² = 0, so the cut falls among abstaining REs
 of group 2 for any packet of 128 to 139 REs, and the test fails outside that
-range. Seed 1 gives 137 REs, 24 parked and none held. No RE can be held at a
-quiet abort, because a held RE's window is older and fully admitted, so the
-held count is checked against zero here, and ``held_released`` shows REs
-being held during the run.
+range. In ``make test`` (seed 1) the packet holds 137 REs, 24 voters are
+parked and none is held. No RE can be held at a quiet abort, because a held
+RE's window is older and fully admitted, so the held count is checked against
+zero here, and ``held_released`` shows REs being held during the run.
 
 Directed cases
 --------------
@@ -223,7 +223,7 @@ reached. The top-level tests reach each corner case of the requirements by
 construction.
 
 =========================================== =========================================
-Cover point                                 Reached by
+Case                                        Reached by
 =========================================== =========================================
 cap hit on the first descent (T1 = NT)      ``t1_eq_nt``, ``engine``
 counter path below the stage-1 metric       ``engine``

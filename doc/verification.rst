@@ -115,7 +115,8 @@ At the end of every top-level test the testbench prints one ``COVER name
 hits`` line per declared point, marked ``listed`` where the test is listed for
 it, and fails the test when a listed point has no hit or was never declared.
 The lists are in ``cover_plan`` in ``dv/top/tb_top.sv``, and ``+cover=a+b``
-adds points for one run. A point listed for a test below was seen hit by that
+adds points for one run. A unit testbench can check a list of its own with
+``dsd_cover_pkg::report`` in the same way. A point listed for a test below was seen hit by that
 test on seed 1 in ``make test``.
 
 =========================== ===================================================== ========================

@@ -708,6 +708,8 @@ module tb_top #(
   // Cover points each test must hit, with +cover=NAME+NAME adding more
 
   function automatic void cover_plan(string test, ref string names[$]);
+    string plain_random_stalls[$] = '{"stall_axi_ar", "stall_axi_aw", "stall_axi_w", "stall_chan",
+                                      "stall_rx", "stall_llr"};
     string extra;
     case (test)
       "smoke": names = '{"status_ok", "stall_chan", "stall_rx", "stall_llr"};
@@ -717,9 +719,7 @@ module tb_top #(
             names.push_back($sformatf("level%0d_%s", level, dsd_cover_pkg::mod_name(mod)));
           end
         end
-        names.push_back("stall_axi_ar");
-        names.push_back("stall_axi_aw");
-        names.push_back("stall_axi_w");
+        foreach (plain_random_stalls[i]) names.push_back(plain_random_stalls[i]);
       end
       "random_caps": names = '{"s1_cap_end", "lmax_prune", "counter_below_s1", "llr_saturation"};
       "t1_eq_nt": names = '{"cap_first_descent", "s1_cap_end"};

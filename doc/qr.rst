@@ -334,11 +334,13 @@ pivot moved to position 0 on the way into each solve stage. The Schur update
 then works on fixed positions, and the tie rule of step 7 is the lowest
 position. The update writes the diagonal before the off-diagonal elements, so
 the next pivot is chosen in cycle 14 and registered, and only the move to
-position 0 lies on the path into the next stage. The operands of the update's
-two-product units are registered a cycle ahead of the product, except the
-factor b, which is only chosen ahead because the reciprocal is formed in cycle
-0. A Schur product therefore starts at least two cycles after its column of U
-was written, which moves the Schur update of level 2 to cycle 7. A solve stage
+position 0 lies on the path into the next stage. Every operand of the
+update's two-product units is registered a cycle ahead of the product, and the
+operand of a negated product is inverted before its register, so that no
+select lies between these registers and the multipliers. The row of U, which
+starts in cycle 1, takes its reciprocal straight from the square of ρ in
+cycle 0. A Schur product therefore starts at least two cycles after its column
+of U was written, which moves the Schur update of level 2 to cycle 7. A solve stage
 subtracts v̂[p] from the pivot in cycle 0 for step 14a and normalises the
 difference in cycle 1.
 

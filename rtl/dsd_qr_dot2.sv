@@ -3,9 +3,9 @@
 // first stage holds only multipliers of at most 17x13 bits. The second stage adds all
 // terms below bit LOW_W and keeps the parts above it, and the third adds those with the
 // carry, so that no stage holds a carry chain much longer than 32 bits. A negated product
-// is taken as ~a * b + b, with the early operand inverted ahead of the multipliers and b
-// added back in the second stage, because b and d are chosen late and a one's
-// complement on the products would lengthen the multiplier path.
+// is taken as ~a * b + b: the caller registers a (or c) already inverted and raises its
+// negate flag, and b is added back in the second stage. Neither the flag nor a one's
+// complement of the products then sits on the multiplier path.
 module dsd_qr_dot2 (
     input  logic               clk,
     input  logic               step_en,
@@ -41,9 +41,6 @@ module dsd_qr_dot2 (
   high_t                            addend_high_p2;
   logic        [LOW_SUM_W-1:0]      low_sum_p2;
 
-  logic signed [         31:0]      a_term;
-  logic signed [         31:0]      c_term;
-
   function automatic logic signed [16:0] wide_part(input logic signed [31:0] x, input logic high);
     if (high) return 17'($signed(x[31:WIDE_SPLIT]));
     return $signed({1'b0, x[WIDE_SPLIT-1:0]});
@@ -59,9 +56,6 @@ module dsd_qr_dot2 (
   endfunction
 
   // Partial products
-  assign a_term = negate_ab ? ~a : a;
-  assign c_term = negate_cd ? ~c : c;
-
   always_ff @(posedge clk) begin
     if (step_en) begin
       addend_p1 <= addend;
@@ -69,8 +63,8 @@ module dsd_qr_dot2 (
       d_back_p1 <= negate_cd ? d : '0;
       for (int i = 0; i < 2; i++) begin
         for (int j = 0; j < 2; j++) begin
-          ab_p1[i][j] <= wide_part(a_term, i[0]) * narrow_part(b, j[0]);
-          cd_p1[i][j] <= wide_part(c_term, i[0]) * narrow_part(d, j[0]);
+          ab_p1[i][j] <= wide_part(a, i[0]) * narrow_part(b, j[0]);
+          cd_p1[i][j] <= wide_part(c, i[0]) * narrow_part(d, j[0]);
         end
       end
     end

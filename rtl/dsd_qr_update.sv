@@ -51,15 +51,6 @@ module dsd_qr_update
     $error("dsd_qr_update: drop decision of level %0d is too late", LEVEL);
   end
 
-  // Sources of the b operand, one-hot: reciprocal, ILL, noise reciprocal, factor
-  // reciprocal, row of U
-  localparam int B_RECIP = 0;
-  localparam int B_ILL = 1;
-  localparam int B_NOISE = 2;
-  localparam int B_FACTOR = 3;
-  localparam int B_ROW = 4;
-  localparam int B_SOURCES = B_ROW + 2 * MAX_LAYERS;
-
   typedef enum logic [2:0] {
     OP_NONE,
     OP_ROW,
@@ -84,6 +75,7 @@ module dsd_qr_update
   logic      [           2:0] count;
   logic                       row_clip_seen;
 
+  logic      [          15:0] recip;
   logic      [          15:0] recip_q;
   logic      [          15:0] factor_recip_q;
   logic      [           1:0] pivot_q;
@@ -103,46 +95,45 @@ module dsd_qr_update
   typedef logic signed [26:0] scaled_part_t;
   typedef logic signed [57:0] dot_halves_t;
 
-  dot_wide_t    [     UNITS-1:0]                      dot_a;
-  dot_narrow_t  [     UNITS-1:0]                      dot_b;
-  dot_wide_t    [     UNITS-1:0]                      dot_c;
-  dot_narrow_t  [     UNITS-1:0]                      dot_d;
-  dot_narrow_t  [     UNITS-1:0]                      d_next;
-  dot_result_t  [     UNITS-1:0]                      dot_addend;
-  logic         [     UNITS-1:0]                      dot_negate_ab;
-  logic         [     UNITS-1:0]                      dot_negate_cd;
-  dot_result_t  [     UNITS-1:0]                      dot_result;
+  dot_wide_t    [     UNITS-1:0]                     dot_a;
+  dot_narrow_t  [     UNITS-1:0]                     dot_b;
+  dot_wide_t    [     UNITS-1:0]                     dot_c;
+  dot_narrow_t  [     UNITS-1:0]                     dot_d;
+  dot_narrow_t  [     UNITS-1:0]                     d_next;
+  dot_result_t  [     UNITS-1:0]                     dot_addend;
+  logic         [     UNITS-1:0]                     dot_negate_ab;
+  logic         [     UNITS-1:0]                     dot_negate_cd;
+  dot_result_t  [     UNITS-1:0]                     dot_result;
 
-  dot_wide_t    [     UNITS-1:0]                      a_next;
-  dot_wide_t    [     UNITS-1:0]                      c_next;
-  dot_result_t  [     UNITS-1:0]                      addend_next;
-  logic         [     UNITS-1:0]                      negate_ab_next;
-  logic         [     UNITS-1:0]                      negate_cd_next;
-  logic         [     UNITS-1:0][B_SOURCES-1:0]       b_select_next;
-  logic         [     UNITS-1:0][B_SOURCES-1:0]       b_select_q;
+  dot_wide_t    [     UNITS-1:0]                     a_next;
+  dot_wide_t    [     UNITS-1:0]                     c_next;
+  dot_result_t  [     UNITS-1:0]                     addend_next;
+  logic         [     UNITS-1:0]                     negate_ab_next;
+  logic         [     UNITS-1:0]                     negate_cd_next;
+  dot_narrow_t  [     UNITS-1:0]                     b_next;
 
-  logic         [           5:0]                      ubar_shift_q;
-  logic         [           5:0]                      weight_shift_q;
-  logic         [           5:0]                      factor_shift_q;
-  logic         [     UNITS-1:0]                      row_clip;
-  logic         [     UNITS-1:0][   UBAR_W-1:0]       row_value;
-  logic         [     UNITS-1:0]                      schur_clip;
-  gram_t        [     UNITS-1:0]                      schur_value;
-  logic         [     UNITS-1:0]                      ill_hit;
-  logic         [     UNITS-1:0][ WEIGHT_W-1:0]       weight_value;
-  logic         [     UNITS-1:0][ FACTOR_W-1:0]       factor_value;
+  logic         [           5:0]                     ubar_shift_q;
+  logic         [           5:0]                     weight_shift_q;
+  logic         [           5:0]                     factor_shift_q;
+  logic         [     UNITS-1:0]                     row_clip;
+  logic         [     UNITS-1:0][  UBAR_W-1:0]       row_value;
+  logic         [     UNITS-1:0]                     schur_clip;
+  gram_t        [     UNITS-1:0]                     schur_value;
+  logic         [     UNITS-1:0]                     ill_hit;
+  logic         [     UNITS-1:0][WEIGHT_W-1:0]       weight_value;
+  logic         [     UNITS-1:0][FACTOR_W-1:0]       factor_value;
 
-  scaled_part_t [FILT_MULTS-1:0]                      scaled_high_q;
-  scaled_part_t [FILT_MULTS-1:0]                      scaled_low_q;
-  logic         [FILT_MULTS-1:0][          2:0]       scaled_item_q;
-  scaled_t      [    NUM_RX-1:0][          1:0]       scaled_q;
-  logic         [           5:0]                      scaled_len_q;
-  logic         [           5:0]                      row_shift_q;
-  logic         [           5:0]                      mant_shift_q;
-  logic         [          34:0]                      magnitude_or;
-  logic         [    NUM_RX-1:0][          1:0]       mant_high_q;
-  logic         [    NUM_RX-1:0][          1:0]       mant_low_q;
-  logic         [    NUM_RX-1:0][          1:0][17:0] mant_halves_q;
+  scaled_part_t [FILT_MULTS-1:0]                     scaled_high_q;
+  scaled_part_t [FILT_MULTS-1:0]                     scaled_low_q;
+  logic         [FILT_MULTS-1:0][         2:0]       scaled_item_q;
+  scaled_t      [    NUM_RX-1:0][         1:0]       scaled_q;
+  logic         [           5:0]                     scaled_len_q;
+  logic         [           5:0]                     row_shift_q;
+  logic         [           5:0]                     mant_shift_q;
+  logic         [          34:0]                     magnitude_or;
+  logic         [    NUM_RX-1:0][         1:0]       mant_high_q;
+  logic         [    NUM_RX-1:0][         1:0]       mant_low_q;
+  logic         [    NUM_RX-1:0][         1:0][17:0] mant_halves_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,17 +251,20 @@ module dsd_qr_update
   end
 
   // Operands. The Schur update and the ill-conditioning test pass their subtraction and
-  // rounding to the unit as a negated product and an addend. Everything but b is read a
-  // cycle ahead, which is safe because an operation reads no element that another
-  // operation of the frame writes, and the Schur products start late enough to find
-  // their column of U in place. For b only the choice is made ahead.
+  // rounding to the unit as a negated product and an addend, with a or c inverted here.
+  // Every operand is read a cycle ahead, which is safe because an operation reads no
+  // element that another operation of the frame writes, and the Schur products start
+  // late enough to find their column of U in place. The row of U issues in cycle 1, so
+  // its b is the reciprocal straight from the product, one cycle before recip_q holds it.
+  assign recip = 16'((32'(st_q.pivot_rho) * 32'(st_q.pivot_rho)) >> 15);
+
   always_comb begin
     a_next = '0;
+    b_next = '0;
     c_next = '0;
     addend_next = '0;
     negate_ab_next = '0;
     negate_cd_next = '0;
-    b_select_next = '0;
     d_next = '0;
     for (int u = 0; u < UNITS; u++) begin
       gcplx_t pivot_row;
@@ -282,12 +276,12 @@ module dsd_qr_update
       case (op_next[u].kind)
         OP_ROW: begin
           a_next[u] = op_next[u].imag ? pivot_row.im : pivot_row.re;
-          b_select_next[u][B_RECIP] = 1'b1;
+          b_next[u] = 23'(recip);
         end
         OP_SCHUR: begin
-          a_next[u] = pivot_row.re;
-          c_next[u] = pivot_row.im;
-          b_select_next[u][B_ROW+2*op_next[u].col+op_next[u].imag] = 1'b1;
+          a_next[u] = ~pivot_row.re;
+          c_next[u] = op_next[u].imag ? pivot_row.im : ~pivot_row.im;
+          b_next[u] = 23'(op_next[u].imag ? row_q[op_next[u].col].im : row_q[op_next[u].col].re);
           d_next[u] = 23'(op_next[u].imag ? row_q[op_next[u].col].re : row_q[op_next[u].col].im);
           if (op_next[u].row == op_next[u].col) begin
             old_value = st_q.g_diag[op_next[u].row];
@@ -302,55 +296,34 @@ module dsd_qr_update
         end
         OP_ILL: begin
           // Signed, because a pivot can fall below zero by rounding
-          a_next[u] = 32'(st_q.vhat[0]);
-          b_select_next[u][B_ILL] = 1'b1;
+          a_next[u] = ~32'(st_q.vhat[0]);
+          b_next[u] = 23'(st_q.ill);
           addend_next[u] = (dot_result_t'(st_q.g_diag[0]) -
                             dot_result_t'($signed({1'b0, st_q.vhat[0]}))) <<< 8;
           negate_ab_next[u] = 1'b1;
         end
         OP_WEIGHT: begin
           a_next[u] = 32'(st_q.pivot_d);
-          b_select_next[u][B_NOISE] = 1'b1;
+          b_next[u] = 23'(st_q.noise_recip);
         end
         OP_FACTOR: begin
           a_next[u] = 32'(st_q.pivot_d);
-          b_select_next[u][B_FACTOR] = 1'b1;
+          b_next[u] = 23'(factor_recip_q);
         end
         default: ;
       endcase
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_select_q <= '0;
-    end else if (step_en) begin
-      b_select_q <= b_select_next;
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (step_en) begin
       dot_a <= a_next;
+      dot_b <= b_next;
       dot_c <= c_next;
       dot_d <= d_next;
       dot_addend <= addend_next;
       dot_negate_ab <= negate_ab_next;
       dot_negate_cd <= negate_cd_next;
-    end
-  end
-
-  always_comb begin
-    dot_b = '0;
-    for (int u = 0; u < UNITS; u++) begin
-      if (b_select_q[u][B_RECIP]) dot_b[u] |= 23'(recip_q);
-      if (b_select_q[u][B_ILL]) dot_b[u] |= 23'(st_q.ill);
-      if (b_select_q[u][B_NOISE]) dot_b[u] |= 23'(st_q.noise_recip);
-      if (b_select_q[u][B_FACTOR]) dot_b[u] |= 23'(factor_recip_q);
-      for (int k = 0; k < MAX_LAYERS; k++) begin
-        if (b_select_q[u][B_ROW+2*k]) dot_b[u] |= 23'(row_q[k].re);
-        if (b_select_q[u][B_ROW+2*k+1]) dot_b[u] |= 23'(row_q[k].im);
-      end
     end
   end
 
@@ -431,7 +404,7 @@ module dsd_qr_update
     if (step_en) begin
       if (cycle == 4'd0) begin
         int weight_shift;
-        recip_q <= 16'((32'(st_q.pivot_rho) * 32'(st_q.pivot_rho)) >> 15);
+        recip_q <= recip;
         factor_recip_q <= 16'((32'(st_q.delta_rho) * 32'(st_q.delta_rho)) >> 15);
         factor_shift_q <= 6'(20 + int'(st_q.delta_exp));
         ubar_shift_q <= 6'(15 + int'(st_q.pivot_exp));

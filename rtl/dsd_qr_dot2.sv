@@ -1,6 +1,6 @@
 // e + a*b + c*d, with either product negated, exact, in three pipeline stages. Every
 // operand is split into a signed upper part and an unsigned lower part, so that the
-// first stage holds only multipliers of at most 17x13 bits. The second stage adds all
+// first stage holds only multipliers of at most 17x9 bits. The second stage adds all
 // terms below bit LOW_W and keeps the parts above it, and the third adds those with the
 // carry, so that no stage holds a carry chain much longer than 32 bits. A negated product
 // is taken as ~a * b + b: the caller registers a (or c) already inverted and raises its
@@ -20,35 +20,36 @@ module dsd_qr_dot2 (
 );
 
   localparam int WIDE_SPLIT = 16;
-  localparam int NARROW_SPLIT = 12;
+  localparam int NARROW_SPLIT = 8;
+  localparam int NARROW_PARTS = 3;
   localparam int SUM_W = 57;
   localparam int LOW_W = 29;
   localparam int HIGH_W = SUM_W - LOW_W;
   localparam int LOW_SUM_W = LOW_W + 5;
 
-  typedef logic signed [29:0] partial_t;
+  typedef logic signed [25:0] partial_t;
   typedef logic signed [HIGH_W-1:0] high_t;
 
-  partial_t    [          1:0][1:0] ab_p1;
-  partial_t    [          1:0][1:0] cd_p1;
-  logic signed [         22:0]      b_back_p1;
-  logic signed [         22:0]      d_back_p1;
-  logic signed [    SUM_W-1:0]      addend_p1;
+  partial_t    [          1:0][NARROW_PARTS-1:0] ab_p1;
+  partial_t    [          1:0][NARROW_PARTS-1:0] cd_p1;
+  logic signed [         22:0]                   b_back_p1;
+  logic signed [         22:0]                   d_back_p1;
+  logic signed [    SUM_W-1:0]                   addend_p1;
 
-  high_t       [          1:0][1:0] ab_high_p2;
-  high_t       [          1:0][1:0] cd_high_p2;
-  high_t                            back_high_p2;
-  high_t                            addend_high_p2;
-  logic        [LOW_SUM_W-1:0]      low_sum_p2;
+  high_t       [          1:0][NARROW_PARTS-1:0] ab_high_p2;
+  high_t       [          1:0][NARROW_PARTS-1:0] cd_high_p2;
+  high_t                                         back_high_p2;
+  high_t                                         addend_high_p2;
+  logic        [LOW_SUM_W-1:0]                   low_sum_p2;
 
   function automatic logic signed [16:0] wide_part(input logic signed [31:0] x, input logic high);
     if (high) return 17'($signed(x[31:WIDE_SPLIT]));
     return $signed({1'b0, x[WIDE_SPLIT-1:0]});
   endfunction
 
-  function automatic logic signed [12:0] narrow_part(input logic signed [22:0] x, input logic high);
-    if (high) return 13'($signed(x[22:NARROW_SPLIT]));
-    return $signed({1'b0, x[NARROW_SPLIT-1:0]});
+  function automatic logic signed [8:0] narrow_part(input logic signed [22:0] x, input int part);
+    if (part == NARROW_PARTS - 1) return 9'($signed(x[22:NARROW_SPLIT*(NARROW_PARTS-1)]));
+    return $signed({1'b0, x[part*NARROW_SPLIT+:NARROW_SPLIT]});
   endfunction
 
   function automatic int offset(input int i, input int j);
@@ -62,9 +63,9 @@ module dsd_qr_dot2 (
       b_back_p1 <= negate_ab ? b : '0;
       d_back_p1 <= negate_cd ? d : '0;
       for (int i = 0; i < 2; i++) begin
-        for (int j = 0; j < 2; j++) begin
-          ab_p1[i][j] <= wide_part(a, i[0]) * narrow_part(b, j[0]);
-          cd_p1[i][j] <= wide_part(c, i[0]) * narrow_part(d, j[0]);
+        for (int j = 0; j < NARROW_PARTS; j++) begin
+          ab_p1[i][j] <= wide_part(a, i[0]) * narrow_part(b, j);
+          cd_p1[i][j] <= wide_part(c, i[0]) * narrow_part(d, j);
         end
       end
     end
@@ -81,7 +82,7 @@ module dsd_qr_dot2 (
       low = LOW_SUM_W'(addend_p1[LOW_W-1:0]) + LOW_SUM_W'(b_term[LOW_W-1:0]) +
           LOW_SUM_W'(d_term[LOW_W-1:0]);
       for (int i = 0; i < 2; i++) begin
-        for (int j = 0; j < 2; j++) begin
+        for (int j = 0; j < NARROW_PARTS; j++) begin
           logic signed [SUM_W-1:0] ab_term;
           logic signed [SUM_W-1:0] cd_term;
           ab_term = SUM_W'(ab_p1[i][j]) <<< offset(i, j);
@@ -103,7 +104,7 @@ module dsd_qr_dot2 (
       high_t high;
       high = addend_high_p2 + back_high_p2 + HIGH_W'(low_sum_p2 >> LOW_W);
       for (int i = 0; i < 2; i++) begin
-        for (int j = 0; j < 2; j++) high += ab_high_p2[i][j] + cd_high_p2[i][j];
+        for (int j = 0; j < NARROW_PARTS; j++) high += ab_high_p2[i][j] + cd_high_p2[i][j];
       end
       result <= {high, low_sum_p2[LOW_W-1:0]};
     end

@@ -6,3 +6,4 @@ rtl/dsd_classifier.sv
 dv/sva/dsd_fifo_checker.sv
 dv/sva/dsd_classifier_checker.sv
 dv/unit/classifier/tb_classifier.sv
+dv/formal/dsd_classifier_props_sva.sv

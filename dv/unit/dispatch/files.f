@@ -6,3 +6,4 @@ rtl/dsd_dispatch.sv
 dv/sva/dsd_fifo_checker.sv
 dv/sva/dsd_dispatch_checker.sv
 dv/unit/dispatch/tb_dispatch.sv
+dv/formal/dsd_flow_props_sva.sv

@@ -9,3 +9,4 @@ dv/sva/dsd_engine_checker.sv
 -f dv/model/model.f
 dv/unit/engine/tb_engine_model.cpp
 dv/unit/engine/tb_engine.sv
+dv/formal/dsd_engine_props_sva.sv

@@ -96,15 +96,16 @@ fuzz:
 	  top_fuzz:$(TOP_LIST):+test=fuzz,+fuzz_jobs=2000; \
 	status=$$?; grep '^RESULT fuzz' $(BUILD)/fuzz/top_fuzz.log | tee $(BUILD)/fuzz/result.txt; exit $$status
 
-# Survivors without a waiver must be proved equivalent by their eqy job. The
-# proof of M28 does not finish in time and is listed as a known issue.
-MUTANT_KNOWN_ISSUES = M28
+# Survivors without a waiver must be proved equivalent by their eqy job. A job
+# that does not finish in time would be listed here as a known issue.
+MUTANT_KNOWN_ISSUES =
 mutants:
 	SIM_RUN="$(SIM_RUN)" MUTANT_KNOWN_ISSUES="$(MUTANT_KNOWN_ISSUES)" \
 	  python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 	python3 dv/mutants/eqy/prove.py --jobs $(JOBS) --skip "$(MUTANT_KNOWN_ISSUES)"
 
-# Proofs of the reorder buffer, the FIFO and the packer (about 15 minutes)
+# Proofs of the FIFO, the reorder buffer, the packer, the tag flow through the
+# dispatcher and the classifier (dv/formal/README.rst)
 formal:
 	JOBS=$(JOBS) dv/formal/run_formal.sh
 

@@ -31,6 +31,11 @@ Top-level tests     ``dv/top``                      the whole block through its 
                                                     backpressure
 Bound checkers      ``dv/sva``                      concurrent assertions on every handshake, FIFO and
                                                     unit invariant, bound into every test
+Formal proofs       ``dv/formal``                   SymbiYosys proofs of the FIFO, the reorder buffer,
+                                                    the packer, the tag flow through the dispatcher
+                                                    and the reorder buffer, and the classifier, at
+                                                    small sizes, and the same properties as concurrent
+                                                    assertions in the unit tests
 Mutants             ``dv/mutants``                  30 one-line faults, each against its unit's test
 =================== =============================== ==================================================
 

@@ -150,6 +150,10 @@ module dsd_flow_props_sva
                    !(task_send && task_tag.index == erase_tag.index))
   else $error("dsd_flow: erasure %0h without a stored erased RE", erase_tag);
 
+  // No re-run record is taken during a flush
+  assert property (@(posedge clk) disable iff (!rst_n) rerun_take |-> !jp_flush)
+  else $error("dsd_flow: re-run record %0h taken during a flush", cls_disp_rerun.tag);
+
   // A held RE runs only once its group has decided
   assert property (@(posedge clk) disable iff (!rst_n)
                    task_send && stored_q[task_tag.index] && !plain_q[task_tag.index] &&

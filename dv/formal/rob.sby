@@ -1,5 +1,6 @@
 [tasks]
 small
+medium
 full
 
 [options]
@@ -15,6 +16,7 @@ prep -top dsd_rob_props
 
 [files]
 small: build/formal/pkg_rob4/dsd_pkg.sv
+medium: build/formal/pkg_rob16/dsd_pkg.sv
 full: rtl/dsd_pkg.sv
 rtl/dsd_ram_1r1w.sv
 rtl/dsd_rob.sv

@@ -22,3 +22,4 @@ dv/top/tb_axil_master.sv
 dv/top/tb_axis_source.sv
 dv/top/tb_axis_sink.sv
 dv/top/tb_top.sv
+dv/formal/dsd_flow_rob_sva.sv

@@ -8,3 +8,4 @@ dv/sva/dsd_cover_pkg.sv
 dv/sva/dsd_fifo_checker.sv
 dv/sva/dsd_classifier_checker.sv
 dv/unit/classifier/tb_classifier.sv
+dv/formal/dsd_classifier_props_sva.sv

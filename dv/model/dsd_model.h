@@ -144,7 +144,20 @@ struct NodeVisit {
   uint32_t parent = 0;
   uint32_t metric = 0;
   int mod = 0;
+  // Stage 1 only: how the search got here and the look-ahead kept beside the visit
+  bool first = false;    // first child of a level just entered
+  bool passed = false;   // passed the radius test
+  int climb_from = -1;   // level left by a step to a kept sibling
+  int stale = 0;         // valid kept siblings at or above the radius passed over by that step
+  bool ahead = false;    // V[level] after the visit
+  int ahead_mod = 0;
+  int ahead_re = 0;
+  int ahead_im = 0;
+  uint32_t ahead_metric = 0;
 };
+
+// How stage 1 ended
+enum S1Stop { kS1StopNone, kS1StopTop, kS1StopExhausted, kS1StopLimitDescent, kS1StopLimitClimb };
 
 // What the search knows beyond the result record, for self-checks
 struct SearchTrace {
@@ -158,6 +171,8 @@ struct SearchTrace {
   uint32_t metric[kMaxLayers + 1] = {};
   Cplx centre[kMaxLayers];
   int s1_visits = 0;
+  int s1_stop = kS1StopNone;
+  unsigned s1_valid = 0;  // V[k] of every level when stage 1 ended, bit k
   int s2_visits = 0;
   int counter_paths = 0;
   int finished_paths = 0;

@@ -382,53 +382,109 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
   } else {
     // Stage 1
     const int limit = std::max(0, std::min(task.s1_limit, task.cap - u));
-    bool stopped = false;
-    int k = tree.top;
-    levels[k].enter(centre_of(task, k, path_mod, path_re, path_im), task.level_mod[k], task.alphabet[k],
-                    task.factor[k]);
-    while (visits < limit) {
+    struct Kept {
+      bool valid = false;
       int mod = 0;
-      int ir = 0;
-      int ii = 0;
-      if (!levels[k].take(mod, ir, ii)) {
-        if (k == tree.top) {
-          stopped = true;
-          break;
-        }
-        k = tree.up[k];
-        continue;
-      }
+      int index_re = 0;
+      int index_im = 0;
+      uint32_t metric = 0;
+    };
+    Kept kept[kMaxLayers];
+    bool capped = limit < 1;
+    int k = tree.top;
+    int mod = 0;
+    int ir = 0;
+    int ii = 0;
+    bool first = true;
+    int climb_from = -1;
+    int stale = 0;
+    auto enter = [&](int level) {
+      levels[level].enter(centre_of(task, level, path_mod, path_re, path_im), task.level_mod[level],
+                          task.alphabet[level], task.factor[level]);
+      levels[level].take(mod, ir, ii);
+    };
+    if (!capped) enter(k);
+    while (!capped) {
       visits++;
+      const int grid = task.level_mod[k];
+      const int top = top_of(task.alphabet[k]);
       uint32_t parent = pm[tree.up[k]];
-      uint32_t m = child_metric(parent, levels[k].centre, task.level_mod[k], top_of(task.alphabet[k]), mod, ir, ii,
-                                task.weight[k]);
-      log_visit(tr, 1, k, mod, ir, ii, levels[k].centre, parent, m);
-      if (have_leaf && m >= radius) {
-        if (k == tree.top) {
-          stopped = true;
+      uint32_t m = child_metric(parent, levels[k].centre, grid, top, mod, ir, ii, task.weight[k]);
+
+      // Look-ahead sibling, not a visit
+      Kept& s = kept[k];
+      s.valid = k > 0 && levels[k].take(s.mod, s.index_re, s.index_im);
+      if (s.valid)
+        s.metric = child_metric(parent, levels[k].centre, grid, top, s.mod, s.index_re, s.index_im, task.weight[k]);
+
+      bool pass = !have_leaf || m < radius;
+      if (tr.log_nodes) {
+        log_visit(tr, 1, k, mod, ir, ii, levels[k].centre, parent, m);
+        NodeVisit& v = tr.nodes.back();
+        v.first = first;
+        v.passed = pass;
+        v.climb_from = climb_from;
+        v.stale = stale;
+        v.ahead = s.valid;
+        v.ahead_mod = s.mod;
+        v.ahead_re = s.index_re;
+        v.ahead_im = s.index_im;
+        v.ahead_metric = s.metric;
+      }
+      climb_from = -1;
+      stale = 0;
+      if (pass) {
+        path_mod[k] = mod;
+        path_re[k] = ir;
+        path_im[k] = ii;
+      }
+
+      // Descent
+      if (pass && k > 0) {
+        pm[k] = m;
+        if (visits >= limit) {
+          capped = true;
+          tr.s1_stop = kS1StopLimitDescent;
           break;
         }
-        k = tree.up[k];
+        k = tree.down[k];
+        enter(k);
+        first = true;
         continue;
       }
-      path_mod[k] = mod;
-      path_re[k] = ir;
-      path_im[k] = ii;
-      if (k == 0) {
-        record(m);
-        if (tree.top == 0) {
-          stopped = true;
-          break;
-        }
-        k = tree.up[0];
-        continue;
+
+      // Leaf or failing first child: step to the lowest kept sibling below the radius
+      if (pass) record(m);
+      if (k == tree.top) {
+        tr.s1_stop = kS1StopTop;
+        break;
       }
-      pm[k] = m;
-      k = tree.down[k];
-      levels[k].enter(centre_of(task, k, path_mod, path_re, path_im), task.level_mod[k], task.alphabet[k],
-                      task.factor[k]);
+      if (visits >= limit) {
+        capped = true;
+        tr.s1_stop = kS1StopLimitClimb;
+        break;
+      }
+      int l = tree.up[k];
+      for (; l < nt; l = tree.up[l]) {
+        if (kept[l].valid && kept[l].metric < radius) break;
+        if (kept[l].valid) stale++;
+      }
+      if (l >= nt) {
+        tr.s1_stop = kS1StopExhausted;
+        break;
+      }
+      climb_from = k;
+      k = l;
+      mod = kept[l].mod;
+      ir = kept[l].index_re;
+      ii = kept[l].index_im;
+      kept[l].valid = false;
+      first = false;
     }
-    result.s1_cap_hit = !stopped;
+    if (limit < 1) tr.s1_stop = kS1StopLimitDescent;
+    for (int j = 0; j < nt; j++)
+      if (kept[j].valid) tr.s1_valid |= 1u << j;
+    result.s1_cap_hit = capped;
   }
   tr.have_leaf = have_leaf;
   tr.d_ml = radius;

@@ -114,8 +114,9 @@ module tb_dsd_model;
   endtask
 
   // An interferer over {QPSK, 16-QAM} on the root at c = (1.30, -0.40) above a QPSK level
-  // centred on (+1, +1): the extended run parks a 16-QAM vote after three visits (the second
-  // root child fails the radius), and the resume takes two more and one counter path
+  // centred on (+1, +1): the extended run parks a 16-QAM vote after two visits (the root's
+  // look-ahead, 155 against the radius 116, fails without a visit), and the resume takes two
+  // more and one counter path
   task automatic check_interference();
     task_t task_in;
     result_t result;
@@ -152,7 +153,7 @@ module tb_dsd_model;
     expect_equal(park.vote[1].valid, 0, "no second interferer");
     expect_equal(park.path[1].re, 2, "parked I index");
     expect_equal(park.path[1].im, 1, "parked Q index");
-    expect_equal(park.visits, 3, "parked visits");
+    expect_equal(park.visits, 2, "parked visits");
     expect_equal(park.s1_cap_hit, 0, "parked cap flag");
 
     task_in.run = RUN_RESUME;
@@ -161,7 +162,7 @@ module tb_dsd_model;
     task_in.visits_start = park.visits;
     task_in.resume_s1_cap_hit = park.s1_cap_hit;
     expect_equal(dsd_model_engine_run(task_in, result, park), 0, "resume returns a result");
-    expect_equal(result.visits, 6, "resume visits");
+    expect_equal(result.visits, 5, "resume visits");
     expect_equal(result.ns, 1, "result ns");
     expect_equal(result.label[0], 0, "desired label");
     expect_equal(result.label[1], 0, "interferer label");

@@ -414,10 +414,18 @@ void test_extended_exhaustive(std::mt19937& rng) {
 
 // Stage 1 written a second time: recursive, with each level's children sorted by
 // (D', modulation, row, column), which is the enumerators' order whenever every axis
-// candidate list has order terms that never decrease
+// candidate list has order terms that never decrease. It runs the older visit rule, in
+// which every sibling is visited and a failing node climbs one level.
 struct AltStage1 {
+  struct Best {
+    size_t at = 0;
+    uint32_t radius = 0;
+    Point path[kMaxLayers];
+    uint32_t pm[kMaxLayers] = {};
+  };
+
   const Task& t;
-  int limit = 0;
+  int limit = 1 << 28;
   int visits = 0;
   bool capped = false;
   bool have = false;
@@ -425,7 +433,9 @@ struct AltStage1 {
   uint32_t radius = 0;
   Point path[kMaxLayers];
   Point best[kMaxLayers];
+  uint32_t pm[kMaxLayers] = {};
   std::vector<NodeVisit> log;
+  std::vector<Best> leaves;
 
   explicit AltStage1(const Task& task) : t(task) {}
 
@@ -496,12 +506,21 @@ struct AltStage1 {
       int64_t inc = ref_increment_x(c, grid, top, cell.point, t.weight[k]);
       uint32_t m = uint32_t(std::min<int64_t>(int64_t(parent) + inc, kMetricMax));
       log.push_back(NodeVisit{1, k, cell.point.re, cell.point.im, c, parent, m, cell.point.mod});
+      log.back().first = &cell == &cells.front();
+      log.back().passed = !(have && m >= radius);
       if (have && m >= radius) return k != highest_level;
       path[k] = cell.point;
+      pm[k] = m;
       if (k == lowest) {
         have = true;
         radius = m;
         std::copy(path, path + kMaxLayers, best);
+        Best b;
+        b.at = log.size() - 1;
+        b.radius = m;
+        std::copy(path, path + kMaxLayers, b.path);
+        std::copy(pm, pm + kMaxLayers, b.pm);
+        leaves.push_back(b);
         return k != highest_level;
       }
       if (!level(k - 1, m)) return false;
@@ -519,6 +538,8 @@ void test_against_second_stage1(std::mt19937& rng) {
   const int sets[] = {0x3, 0x5, 0x6, 0x7, 0x9, 0xA, 0xC, 0xF, 0xE, 0xB, 0xD};
   int compared = 0;
   int non_monotone = 0;
+  long long old_visits = 0;
+  long long new_visits = 0;
   for (int n = 0; n < 20000; n++) {
     int ni = 1 + int(rng() % 2);
     int ns = 1 + int(rng() % (4 - ni));
@@ -556,27 +577,80 @@ void test_against_second_stage1(std::mt19937& rng) {
     tr.log_nodes = true;
     EngineOut out = run_engine(t, &tr);
     AltStage1 alt(t);
-    alt.limit = std::min(t.s1_limit, t.cap - t.visits_start);
     int top = nt - 1;
     while (top > 0 && t.drop[top]) top--;
     alt.level(top, 0);
+    if (!alt.monotone) {
+      non_monotone++;
+      continue;
+    }
+    compared++;
+    std::string id = "second stage 1 case " + std::to_string(n);
+
+    // The look-ahead rule: the older rule's visits without its failing siblings, cut at the limit
+    const size_t cut = size_t(std::min(t.s1_limit, t.cap - t.visits_start));
+    std::vector<NodeVisit> expected;
+    size_t last = 0;
+    for (size_t i = 0; i < alt.log.size() && expected.size() < cut; i++) {
+      if (!alt.log[i].passed && !alt.log[i].first) continue;
+      expected.push_back(alt.log[i]);
+      last = i;
+    }
+    bool capped = expected.size() == cut && top != 0;
+    const AltStage1::Best* leaf = nullptr;
+    for (const AltStage1::Best& b : alt.leaves)
+      if (b.at <= last) leaf = &b;
     std::vector<NodeVisit> model_log;
     for (const NodeVisit& v : tr.nodes)
       if (v.stage == 1) model_log.push_back(v);
-    bool same = model_log.size() == alt.log.size();
+    bool same = model_log.size() == expected.size();
     for (size_t i = 0; same && i < model_log.size(); i++) {
       const NodeVisit& a = model_log[i];
-      const NodeVisit& b = alt.log[i];
+      const NodeVisit& b = expected[i];
       same = a.level == b.level && a.mod == b.mod && a.index_re == b.index_re && a.index_im == b.index_im &&
-             a.metric == b.metric && a.centre.re == b.centre.re && a.centre.im == b.centre.im;
+             a.metric == b.metric && a.centre.re == b.centre.re && a.centre.im == b.centre.im &&
+             a.first == b.first && a.passed == b.passed;
     }
-    bool flags = out.result.s1_cap_hit == alt.capped && tr.have_leaf == alt.have && tr.d_ml == alt.radius;
-    if (!alt.monotone) non_monotone++;
-    if (alt.monotone) {
-      compared++;
-      check(same && flags, "second stage 1 disagrees on case " + std::to_string(n));
+    bool flags = out.result.s1_cap_hit == capped && tr.have_leaf == (leaf != nullptr) &&
+                 (!leaf || tr.d_ml == leaf->radius);
+    check(same && flags, id + ": differs from the older rule's run without failing siblings");
+    check(tr.s1_visits <= int(cut), id + ": above S1 or the cap");
+
+    // Without a limit: the same passing nodes, leaf and metrics as the older rule
+    Task free = t;
+    free.s1_limit = 1 << 20;
+    free.cap = free.visits_start + free.s1_limit + 64;
+    SearchTrace ft;
+    ft.log_nodes = true;
+    run_engine(free, &ft);
+    std::vector<NodeVisit> passed_new;
+    std::vector<NodeVisit> passed_old;
+    for (const NodeVisit& v : ft.nodes)
+      if (v.stage == 1 && v.passed) passed_new.push_back(v);
+    for (const NodeVisit& v : alt.log)
+      if (v.passed) passed_old.push_back(v);
+    bool same_passing = passed_new.size() == passed_old.size();
+    for (size_t i = 0; same_passing && i < passed_new.size(); i++) {
+      const NodeVisit& a = passed_new[i];
+      const NodeVisit& b = passed_old[i];
+      same_passing = a.level == b.level && a.mod == b.mod && a.index_re == b.index_re &&
+                     a.index_im == b.index_im && a.metric == b.metric;
     }
+    const AltStage1::Best& final_leaf = alt.leaves.back();
+    bool same_leaf = ft.d_ml == final_leaf.radius;
+    for (int j = 0; j < nt; j++) {
+      if (t.drop[j]) continue;
+      same_leaf = same_leaf && ft.index_re[j] == final_leaf.path[j].re && ft.index_im[j] == final_leaf.path[j].im &&
+                  ft.mod[j] == final_leaf.path[j].mod && ft.metric[j] == final_leaf.pm[j];
+    }
+    check(same_passing && same_leaf && !ft.nodes.empty(), id + ": without a limit, differs from the older rule");
+    check(ft.s1_visits <= alt.visits, id + ": more visits than the older rule");
+    old_visits += alt.visits;
+    new_visits += ft.s1_visits;
   }
+  std::printf("extended and decided stage 1 without a limit: %lld visits against %lld under the older rule\n",
+              new_visits, old_visits);
+  check(new_visits < old_visits, "the look-ahead saved no visit");
   std::printf("extended and decided stage 1 against a second implementation: %d cases equal, %d with order terms "
               "that decrease along an axis list left out\n",
               compared, non_monotone);

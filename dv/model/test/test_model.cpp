@@ -328,12 +328,29 @@ void test_records(std::mt19937& rng) {
         "decision[0] and cls_group in cls_decision_t");
 }
 
-// Second implementation of the search, recursive and with explicit sorted child lists
+// Second implementation of the search, recursive and with explicit sorted child lists.
+// Its stage 1 runs the older visit rule, in which every sibling is visited and a failing
+// node climbs one level, without a limit. The look-ahead rule's run is that log without
+// the failing siblings, cut at the limit, and stage 2 starts from the best leaf of the cut.
 struct AltSearch {
+  struct Best {
+    size_t at = 0;
+    uint32_t radius = 0;
+    int re[kMaxLayers] = {};
+    int im[kMaxLayers] = {};
+    uint32_t pm[kMaxLayers + 1] = {};
+    int64_t cr[kMaxLayers] = {};
+    int64_t ci[kMaxLayers] = {};
+  };
+
   const Task& t;
-  int limit = 0;
+  int limit = 1 << 28;
   int visits = 0;
+  int old_visits = 0;
   bool capped = false;
+  std::vector<NodeVisit> old_log;
+  std::vector<NodeVisit> new_log;
+  std::vector<Best> leaves;
   bool have = false;
   uint32_t radius = 0;
   int path_re[kMaxLayers] = {};
@@ -413,20 +430,36 @@ struct AltSearch {
       const Cell& c = cells[next++];
       visits++;
       uint32_t m = add(pm[k + 1], cr, ci, k, sr[size_t(c.i)], si[size_t(c.j)]);
-      if (have && m >= radius) return k != t.nt - 1;
+      NodeVisit v;
+      v.stage = 1;
+      v.level = k;
+      v.index_re = sr[size_t(c.i)];
+      v.index_im = si[size_t(c.j)];
+      v.centre.re = cr;
+      v.centre.im = ci;
+      v.parent = pm[k + 1];
+      v.metric = m;
+      v.mod = t.level_mod[k];
+      v.first = next == 1;
+      v.passed = !(have && m >= radius);
+      old_log.push_back(v);
+      if (!v.passed) return k != t.nt - 1;
       path_re[k] = sr[size_t(c.i)];
       path_im[k] = si[size_t(c.j)];
       if (k == 0) {
         have = true;
         radius = m;
+        Best b;
+        b.at = old_log.size() - 1;
+        b.radius = m;
         for (int j = 0; j < t.nt; j++) {
-          best_re[j] = path_re[j];
-          best_im[j] = path_im[j];
-          best_pm[j] = j == 0 ? m : pm[j];
-          best_cr[j] = cur_cr[j];
-          best_ci[j] = cur_ci[j];
+          b.re[j] = path_re[j];
+          b.im[j] = path_im[j];
+          b.pm[j] = j == 0 ? m : pm[j];
+          b.cr[j] = cur_cr[j];
+          b.ci[j] = cur_ci[j];
         }
-        best_pm[t.nt] = 0;
+        leaves.push_back(b);
         return t.nt != 1;
       }
       pm[k] = m;
@@ -440,8 +473,31 @@ struct AltSearch {
     r.slot = t.slot;
     r.nt = t.nt;
     for (int k = 0; k < kMaxLayers; k++) r.level_mod[k] = t.level_mod[k];
-    limit = std::min(t.t1, t.cap);
     level(t.nt - 1);
+    old_visits = visits;
+
+    // The look-ahead rule: failing siblings dropped, then the limit
+    const size_t cut = size_t(std::min(t.t1, t.cap));
+    size_t last = 0;
+    for (size_t n = 0; n < old_log.size() && new_log.size() < cut; n++) {
+      if (!old_log[n].passed && !old_log[n].first) continue;
+      new_log.push_back(old_log[n]);
+      last = n;
+    }
+    visits = int(new_log.size());
+    capped = new_log.size() == cut && t.nt != 1;
+    have = false;
+    for (const Best& b : leaves) {
+      if (b.at > last || new_log.empty()) break;
+      have = true;
+      radius = b.radius;
+      std::copy(b.re, b.re + kMaxLayers, best_re);
+      std::copy(b.im, b.im + kMaxLayers, best_im);
+      std::copy(b.pm, b.pm + kMaxLayers + 1, best_pm);
+      std::copy(b.cr, b.cr + kMaxLayers, best_cr);
+      std::copy(b.ci, b.ci + kMaxLayers, best_ci);
+    }
+    best_pm[t.nt] = 0;
     r.s1_cap_hit = capped;
     if (!have) {
       r.visits = visits;
@@ -530,8 +586,40 @@ bool same_result(const Result& a, const Result& b) {
   return true;
 }
 
+bool same_node(const NodeVisit& a, const NodeVisit& b) {
+  return a.level == b.level && a.mod == b.mod && a.index_re == b.index_re && a.index_im == b.index_im &&
+         a.metric == b.metric && a.parent == b.parent && a.centre.re == b.centre.re && a.centre.im == b.centre.im;
+}
+
+bool same_stage1(const SearchTrace& tr, const std::vector<NodeVisit>& expected) {
+  std::vector<NodeVisit> got;
+  for (const NodeVisit& v : tr.nodes)
+    if (v.stage == 1) got.push_back(v);
+  if (got.size() != expected.size()) return false;
+  for (size_t n = 0; n < got.size(); n++)
+    if (!same_node(got[n], expected[n]) || got[n].first != expected[n].first ||
+        got[n].passed != expected[n].passed)
+      return false;
+  return true;
+}
+
+bool same_passing(const SearchTrace& tr, const std::vector<NodeVisit>& old_log) {
+  std::vector<NodeVisit> got;
+  std::vector<NodeVisit> want;
+  for (const NodeVisit& v : tr.nodes)
+    if (v.stage == 1 && v.passed) got.push_back(v);
+  for (const NodeVisit& v : old_log)
+    if (v.passed) want.push_back(v);
+  if (got.size() != want.size()) return false;
+  for (size_t n = 0; n < got.size(); n++)
+    if (!same_node(got[n], want[n])) return false;
+  return true;
+}
+
 // Inputs on a coarse grid make ties in the child order and the ranking common
 void test_against_second_search(std::mt19937& rng) {
+  long long old_visits = 0;
+  long long new_visits = 0;
   for (int n = 0; n < 20000; n++) {
     int nt = 1 + int(rng() % 4);
     bool coarse = (n % 2) == 0;
@@ -553,11 +641,39 @@ void test_against_second_search(std::mt19937& rng) {
     for (int i = 0; i < kMaxLayers; i++) t.b[i] = 1 + int(rng() % 8);
     t.cap = (n % 4 == 1) ? t.t1 + int(rng() % unsigned(t2_of(t) + 1)) : t.t1 + t2_of(t);
     t.lmax = 1 + int(rng() % (coarse ? 1500 : 65535));
-    Result a = engine(t);
+    std::string id = "second search case " + std::to_string(n);
+    SearchTrace tr;
+    tr.log_nodes = true;
+    Result a = engine(t, &tr);
     AltSearch alt(t);
     Result b = alt.run();
-    check(same_result(a, b), "second search disagrees on case " + std::to_string(n));
+    check(same_result(a, b), id + ": results differ");
+    check(same_stage1(tr, alt.new_log), id + ": stage-1 visits differ");
+    check(a.visits <= t.cap && tr.s1_visits <= t.t1, id + ": above T1 or the cap");
+
+    // Without a limit against the older rule
+    Task free = t;
+    free.t1 = 1 << 20;
+    free.cap = free.t1 + t2_of(free);
+    SearchTrace ft;
+    ft.log_nodes = true;
+    engine(free, &ft);
+    AltSearch old(free);
+    old.run();
+    const AltSearch::Best& leaf = old.leaves.back();
+    bool same_leaf = ft.d_ml == leaf.radius;
+    for (int j = 0; j < nt; j++)
+      same_leaf = same_leaf && ft.index_re[j] == leaf.re[j] && ft.index_im[j] == leaf.im[j] &&
+                  ft.metric[j] == leaf.pm[j];
+    check(same_leaf, id + ": best leaf without a limit differs from the older rule's");
+    check(same_passing(ft, old.old_log), id + ": passing nodes differ from the older rule's");
+    check(ft.s1_visits <= old.old_visits, id + ": more visits than the older rule");
+    old_visits += old.old_visits;
+    new_visits += ft.s1_visits;
   }
+  std::printf("plain stage 1 without a limit: %lld visits against %lld under the older rule\n", new_visits,
+              old_visits);
+  check(new_visits < old_visits, "the look-ahead saved no visit");
 }
 
 

@@ -243,11 +243,6 @@ package dsd_engine_pkg;
     endcase
   endfunction
 
-  // Bank slot of a lower-order enumerator
-  function automatic logic [1:0] low_slot(input mod_e mod);
-    return (mod == MOD_256QAM) ? 2'd2 : 2'(mod);
-  endfunction
-
   // More than one modulation in an alphabet
   function automatic logic alphabet_multi(input logic [CAND_W-1:0] alphabet);
     return (alphabet & (alphabet - 1'b1)) != '0;
@@ -624,10 +619,16 @@ package dsd_engine_pkg;
   function automatic frontier_t enum_get(input ctx_t c, input logic [LEVEL_W-1:0] level,
                                          input mod_e mod);
     // verilator lint_on UNUSEDSIGNAL
+    frontier_t [LOW_SLOTS-1:0] low;
     if (mod == c.front[level].mod) begin
       return c.front[level];
     end
-    return c.bank[c.re.level_index[level]][low_slot(mod)];
+    low = c.bank[c.re.level_index[level]];
+    case (mod)
+      MOD_QPSK:  return low[0];
+      MOD_16QAM: return low[1];
+      default:   return low[2];
+    endcase
   endfunction
 
   function automatic ctx_t enum_put(input ctx_t c, input logic [LEVEL_W-1:0] level, input mod_e mod,
@@ -637,7 +638,11 @@ package dsd_engine_pkg;
     if (mod == c.front[level].mod) begin
       d.front[level] = front;
     end else begin
-      d.bank[c.re.level_index[level]][low_slot(mod)] = front;
+      case (mod)
+        MOD_QPSK:  d.bank[c.re.level_index[level]][0] = front;
+        MOD_16QAM: d.bank[c.re.level_index[level]][1] = front;
+        default:   d.bank[c.re.level_index[level]][2] = front;
+      endcase
     end
     return d;
   endfunction

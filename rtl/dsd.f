@@ -25,6 +25,7 @@ rtl/dsd_dispatch_wait.sv
 rtl/dsd_dispatch.sv
 rtl/dsd_node_entry.sv
 rtl/dsd_node_metric.sv
+rtl/dsd_sibling_metric.sv
 rtl/dsd_s1_engine.sv
 rtl/dsd_s2_engine.sv
 rtl/dsd_engine.sv

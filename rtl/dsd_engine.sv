@@ -26,6 +26,7 @@ module dsd_engine
   ctx_t ring_q[STAGES];
   ctx_t ring_d[STAGES];
   ctx_state_e state_q[STAGES];
+  logic [MAX_LAYERS-1:0] kept_valid_q[STAGES];
   logic [1:0] id_q[STAGES];
   side_t side_q[STAGES];
   side_t side_d[STAGES];
@@ -35,6 +36,7 @@ module dsd_engine
     for (int p = 0; p < STAGES; p++) begin
       stage_ctx[p] = ring_q[p];
       stage_ctx[p].state = state_q[p];
+      stage_ctx[p].kept_valid = kept_valid_q[p];
       stage_ctx[p].id = id_q[p];
     end
   end
@@ -191,6 +193,23 @@ module dsd_engine
     return r;
   endfunction
 
+  // Second metric lane
+  logic [DIST_W-1:0] sibling_distance;
+  logic [INC_W-1:0] sibling_inc;
+  logic [METRIC_W-1:0] sibling_metric;
+
+  dsd_sibling_metric u_sibling (
+      .square_error_p3   (side_q[3].sibling.error),
+      .square_distance_p3(sibling_distance),
+      .weight_distance_p0(side_q[0].sibling.distance),
+      .weight_weight_p0  (side_q[0].sibling.weight),
+      .weight_energy_p0  (side_q[0].sibling.energy),
+      .weight_inc_p0     (sibling_inc),
+      .sum_parent_p1     (side_q[1].sibling.parent),
+      .sum_inc_p1        (side_q[1].sibling.inc),
+      .sum_metric_p1     (sibling_metric)
+  );
+
   // Stage 0: result hand-over, load, issue, order terms of the last entry
   ctx_t issue_ctx;
   side_t issue_side;
@@ -226,6 +245,7 @@ module dsd_engine
       c.re = slot_task_q;
       c.visits = slot_task_q.visits_start;
       c.have_leaf = 1'b0;
+      c.kept_valid = '0;
       c.s1_cap_hit = (slot_task_q.run == RUN_RESUME) && slot_task_q.resume_s1_cap_hit;
       c.s2_cap_hit = 1'b0;
       c.counter_beat_ml = 1'b0;
@@ -305,6 +325,10 @@ module dsd_engine
     issue_side.rank_order_err_hat = flip_order_err_hat;
     issue_side.rank.value = flip_value;
     issue_side.action = ACT_NONE;
+    issue_side.sibling = side_q[0].sibling;
+    issue_side.sibling.valid = side_q[0].sibling.valid
+        && ((stage_ctx[0].state == CTX_SEARCH) || (stage_ctx[0].state == CTX_PREP));
+    issue_side.sibling.inc = sibling_inc;
     if (prep_build) begin
       issue_side.prep_build = 1'b1;
       issue_side.map_product = map_product;
@@ -428,17 +452,33 @@ module dsd_engine
       .climb_ctx_out_p3  (s1_climb_ctx)
   );
 
-  assign ring_d[2] = head_ctx;
+  // The lane's metric is kept at the visited node's level, in time for the decision of
+  // the next visit
+  always_comb begin
+    ring_d[2] = head_ctx;
+    if (side_q[1].sibling.valid) begin
+      ring_d[2].kept_valid[side_q[1].sibling.level] = side_q[1].sibling.found;
+      ring_d[2].kept_metric[side_q[1].sibling.level] = sibling_metric;
+    end
+  end
+
   assign side_d[2] = head_side;
 
   // Stage 2: shifted centre and zigzags of the entered level, decisions
   logic [1:0][SCALED_W-1:0] zigzag_scaled;
+  logic zigzag_resume;
+  error_t zigzag_error;
   ctx_t s2_decide_ctx;
   side_t s2_decide_side;
+
+  // A resume enters its parked points until its stage 1 ends
+  assign zigzag_resume = (stage_ctx[2].re.run == RUN_RESUME)
+      && ((stage_ctx[2].state == CTX_ENTRY) || (stage_ctx[2].state == CTX_SEARCH));
 
   always_comb begin
     decide_side_in = side_q[2];
     decide_side_in.entry_scaled = zigzag_scaled;
+    decide_side_in.entry_error = zigzag_error;
     if (stage_ctx[2].state == CTX_ENTRY) begin
       decide_side_in.action = ACT_ENTER;
       decide_side_in.action_level = side_q[2].entry_level;
@@ -487,13 +527,20 @@ module dsd_engine
       .zigzag_centre_p2  (side_q[2].entry_centre),
       .zigzag_factor_p2  (side_q[2].entry_factor),
       .zigzag_scaled_p2  (zigzag_scaled),
+      .zigzag_prepared_p2(side_q[2].prep_build),
+      .zigzag_prepared_re_p2(side_q[2].zz_re.index),
+      .zigzag_prepared_im_p2(side_q[2].zz_im.index),
+      .zigzag_mod_p2     (side_q[2].entry_mod),
+      .zigzag_grid_p2    (side_q[2].entry_grid),
+      .zigzag_resume_p2  (zigzag_resume),
+      .zigzag_resume_coord_p2(side_q[2].resume_coord),
+      .zigzag_error_p2   (zigzag_error),
       .map_product_p1    (side_q[1].map_product),
       .map_shift_p1      (side_q[1].entry_shift),
       .map_mod_p1        (side_q[1].entry_mod),
       .map_grid_p1       (side_q[1].entry_grid),
       .map_re_p1         (map_re),
       .map_im_p1         (map_im),
-      .term_centre_p3    (side_q[3].entry_centre),
       .term_scaled_p3    (side_q[3].entry_scaled),
       .term_prepared_p3  (side_q[3].prep_build),
       .term_prepared_shift_p3(side_q[3].entry_shift),
@@ -502,10 +549,9 @@ module dsd_engine
       .term_shift_p3     (enter_shift),
       .term_mod_p3       (side_q[3].entry_mod),
       .term_grid_p3      (side_q[3].entry_grid),
-      .term_resume_p3    (entry_resume),
-      .term_resume_coord_p3(side_q[3].resume_coord),
       .term_head_p3      (side_q[3].action == ACT_HEAD),
       .term_head_error_p3(side_q[3].error),
+      .term_entry_error_p3(side_q[3].entry_error),
       .front_p3          (enter_front),
       .nearest_p3        (enter_nearest),
       .nearest_coord_p3  (enter_coord),
@@ -636,6 +682,7 @@ module dsd_engine
   always_comb begin
     side_d[0] = side_q[3];
     side_d[0].order_error = order_error;
+    side_d[0].sibling.distance = sibling_distance;
     if (side_fill == 2'd1) begin
       side_d[0].action = ACT_PREP;
     end else if (side_fill == 2'd2) begin
@@ -648,11 +695,13 @@ module dsd_engine
     if (!rst_n) begin
       for (int p = 0; p < STAGES; p++) begin
         state_q[p] <= CTX_IDLE;
+        kept_valid_q[p] <= '0;
         id_q[p] <= 2'(unsigned'(STAGES - p));
       end
     end else begin
       for (int p = 0; p < STAGES; p++) begin
         state_q[p] <= jp_flush ? CTX_IDLE : ring_d[p].state;
+        kept_valid_q[p] <= jp_flush ? '0 : ring_d[p].kept_valid;
         id_q[p] <= id_q[(p+STAGES-1)%STAGES];
       end
     end

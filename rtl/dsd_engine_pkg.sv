@@ -137,6 +137,8 @@ package dsd_engine_pkg;
     logic [MAX_LAYERS-1:0][METRIC_W-1:0]              diff;
     logic                                             have_leaf;
     logic [METRIC_W-1:0]                              radius;
+    logic [MAX_LAYERS-1:0]                            kept_valid;
+    logic [MAX_LAYERS-1:0][METRIC_W-1:0]              kept_metric;
     point_t [MAX_LAYERS-1:0]                          best;
     centre_t [MAX_LAYERS-1:0]                         best_centre;
     shift_t [MAX_LAYERS-1:0]                          best_shift;
@@ -168,6 +170,21 @@ package dsd_engine_pkg;
     logic [Q_MAX-1:0][VALUE_W-1:0]      value;
   } rank_t;
 
+  // Look-ahead sibling of a stage-1 visit on its way through the second metric lane. The
+  // decision stage finds it and forms its offsets, and the fields after that fill in over
+  // the next three stages, the last of them in the following pass.
+  typedef struct packed {
+    logic                   valid;
+    logic                   found;
+    logic [LEVEL_W-1:0]     level;
+    error_t                 error;
+    logic [ENERGY_SUM_W-1:0] energy;
+    logic [WEIGHT_W-1:0]    weight;
+    logic [METRIC_W-1:0]    parent;
+    logic [DIST_W-1:0]      distance;
+    logic [INC_W-1:0]       inc;
+  } sibling_t;
+
   // Side record that travels with a context through one pass
   typedef struct packed {
     logic                                   issue;
@@ -194,6 +211,7 @@ package dsd_engine_pkg;
     zigzag_t                                zz_re;
     zigzag_t                                zz_im;
     error_t                                 error;
+    error_t                                 entry_error;
     logic [1:0][K_MAX-1:0][ORDER_ERR_W-1:0] order_error;
     logic [K_MAX-1:0][ORDER_DIST_W-1:0]     head_cand;
     logic [K_MAX-1:0]                       head_elig;
@@ -214,6 +232,7 @@ package dsd_engine_pkg;
     logic [Q_MAX/2-1:0][QIDX_W-1:0]         pair_index;
     logic [Q_MAX/2-1:0][ORDER_DIST_W-1:0]   pair_dist;
     logic [DELTA_W-1:0]                     gain;
+    sibling_t                               sibling;
   } side_t;
 
   // Grid side and axis candidates of a modulation

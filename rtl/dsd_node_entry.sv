@@ -1,10 +1,11 @@
 // Entry of a level: the shifted centre, the per-axis zigzags around it and their terms.
 // The third stage multiplies the centre by the level factor, which is the one multiply of
-// that stage, and takes the nearest index and the first direction straight from the
-// product's upper bits. The fourth stage squares the next node's offset from the
-// unshifted centre into the two axis terms of its metric, lists the first K values of
-// each zigzag and forms their offsets from the shifted centre, which the first stage of
-// the next pass squares into the order terms of the new frontier.
+// that stage, takes the nearest index and the first direction straight from the
+// product's upper bits, and subtracts the nearest point from the unshifted centre. The
+// fourth stage squares that offset into the two axis terms of the next node's metric and
+// sums them, lists the first K values of each zigzag and forms their offsets from the
+// shifted centre, which the first stage of the next pass squares into the order terms of
+// the new frontier.
 module dsd_node_entry
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
@@ -12,6 +13,14 @@ module dsd_node_entry
     input  centre_t                zigzag_centre_p2,
     input  logic    [FACTOR_W-1:0] zigzag_factor_p2,
     output logic    [1:0][SCALED_W-1:0] zigzag_scaled_p2,
+    input  logic                   zigzag_prepared_p2,
+    input  logic    [3:0]          zigzag_prepared_re_p2,
+    input  logic    [3:0]          zigzag_prepared_im_p2,
+    input  mod_e                   zigzag_mod_p2,
+    input  mod_e                   zigzag_grid_p2,
+    input  logic                   zigzag_resume_p2,
+    input  logic    [1:0][COORD_W-1:0] zigzag_resume_coord_p2,
+    output error_t                 zigzag_error_p2,
 
     input  logic    [1:0][MAP_W-1:0] map_product_p1,
     input  shift_t                   map_shift_p1,
@@ -20,7 +29,6 @@ module dsd_node_entry
     output zigzag_t                  map_re_p1,
     output zigzag_t                  map_im_p1,
 
-    input  centre_t                                      term_centre_p3,
     input  logic      [1:0][SCALED_W-1:0]                term_scaled_p3,
     input  logic                                         term_prepared_p3,
     input  shift_t                                       term_prepared_shift_p3,
@@ -29,10 +37,9 @@ module dsd_node_entry
     output shift_t                                       term_shift_p3,
     input  mod_e                                         term_mod_p3,
     input  mod_e                                         term_grid_p3,
-    input  logic                                         term_resume_p3,
-    input  logic      [1:0][COORD_W-1:0]                 term_resume_coord_p3,
     input  logic                                         term_head_p3,
     input  error_t                                       term_head_error_p3,
+    input  error_t                                       term_entry_error_p3,
     output frontier_t                                    front_p3,
     output point_t                                       nearest_p3,
     output logic      [1:0][COORD_W-1:0]                 nearest_coord_p3,
@@ -175,6 +182,36 @@ module dsd_node_entry
     return zz;
   endfunction
 
+  // Offset of an entered level's first node from the unshifted centre: the nearest point
+  // of the zigzag, or the parked point of a resume
+  logic [3:0] near_index_re_p2;
+  logic [3:0] near_index_im_p2;
+  logic signed [VALUE_W-1:0] near_value_re_p2;
+  logic signed [VALUE_W-1:0] near_value_im_p2;
+
+  always_comb begin
+    // The direction bits are not needed for the nearest point
+    // verilator lint_off UNUSEDSIGNAL
+    zigzag_t zz_re;
+    zigzag_t zz_im;
+    // verilator lint_on UNUSEDSIGNAL
+    zz_re = axis_zigzag(zigzag_scaled_p2[0][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
+    zz_im = axis_zigzag(zigzag_scaled_p2[1][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
+    near_index_re_p2 = zigzag_prepared_p2 ? zigzag_prepared_re_p2 : zz_re.index;
+    near_index_im_p2 = zigzag_prepared_p2 ? zigzag_prepared_im_p2 : zz_im.index;
+    near_value_re_p2 = index_value(near_index_re_p2, zigzag_mod_p2);
+    near_value_im_p2 = index_value(near_index_im_p2, zigzag_mod_p2);
+    if (zigzag_resume_p2) begin
+      zigzag_error_p2.re = centre_error(zigzag_centre_p2.re, zigzag_resume_coord_p2[0]);
+      zigzag_error_p2.im = centre_error(zigzag_centre_p2.im, zigzag_resume_coord_p2[1]);
+    end else begin
+      zigzag_error_p2.re = point_error(zigzag_centre_p2.re, near_value_re_p2, zigzag_mod_p2,
+                                       zigzag_grid_p2);
+      zigzag_error_p2.im = point_error(zigzag_centre_p2.im, near_value_im_p2, zigzag_mod_p2,
+                                       zigzag_grid_p2);
+    end
+  end
+
   assign map_re_p1 = map_zigzag(map_product_p1[0], map_shift_p1.re, map_mod_p1, map_grid_p1);
   assign map_im_p1 = map_zigzag(map_product_p1[1], map_shift_p1.im, map_mod_p1, map_grid_p1);
 
@@ -226,21 +263,13 @@ module dsd_node_entry
   end
 
   // Distance D of the next node: the nearest point of an entered level, the parked point of
-  // a resume, or a head. Both squares and their saturated sum stay in this stage, so the
-  // first stage has a single product.
+  // a resume, or a head, whose offsets the last stage formed. Both squares and their
+  // saturated sum stay in this stage, so the first stage has a single product.
   error_t next_error;
   logic [1:0][DIST_W-1:0] next_term;
 
   always_comb begin
-    if (term_head_p3) begin
-      next_error = term_head_error_p3;
-    end else if (term_resume_p3) begin
-      next_error.re = centre_error(term_centre_p3.re, term_resume_coord_p3[0]);
-      next_error.im = centre_error(term_centre_p3.im, term_resume_coord_p3[1]);
-    end else begin
-      next_error.re = point_error(term_centre_p3.re, nearest_p3.re, nearest_p3.mod, term_grid_p3);
-      next_error.im = point_error(term_centre_p3.im, nearest_p3.im, nearest_p3.mod, term_grid_p3);
-    end
+    next_error = term_head_p3 ? term_head_error_p3 : term_entry_error_p3;
     next_term[0] = metric_term(next_error.re);
     next_term[1] = metric_term(next_error.im);
     next_dist_p3 = dist_sum(next_term[0], next_term[1]);

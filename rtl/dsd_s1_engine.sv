@@ -1,8 +1,9 @@
 // Stage 1: depth-first Schnorr-Euchner search with radius reduction and a visit cap.
 // After a head is issued its level moves the row pointer on, and the next head is the
-// eligible row with the smallest order distance D' (the K×K staircase). The third stage
-// decides between a descent, a climb to the lowest ancestor with a head left, and the end
-// of the stage, records the best leaf, and forms the next head's offset from its centre.
+// eligible row with the smallest order distance D' (the K×K staircase). That head is the
+// visit's look-ahead sibling, which the third stage sends down the second metric lane.
+// The third stage also decides between a descent, a climb to the lowest level above whose
+// kept sibling lies below the radius, and the end of the stage, and records the best leaf.
 // The fourth stage turns a climb into the next node.
 module dsd_s1_engine
   import dsd_pkg::*;
@@ -90,6 +91,24 @@ module dsd_s1_engine
     return error;
   endfunction
 
+  // Next child of a level once its issuing enumerator has moved on: the head of the
+  // level's own enumerator, or the smallest head over the candidate enumerators
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic point_t sibling_point(input ctx_t c, input logic [LEVEL_W-1:0] level,
+                                           output logic found);
+    lead_t lead;
+    frontier_t front;
+    // verilator lint_on UNUSEDSIGNAL
+    point_t x;
+    lead = lead_of(c, level);
+    front = enum_get(c, level, lead.mod);
+    found = lead.valid;
+    x.mod = front.mod;
+    x.re = $signed(front.axis_re[front.head_row]);
+    x.im = $signed(front.axis_im[front.head_col]);
+    return x;
+  endfunction
+
   // Decision after the radius test
   always_comb begin
     ctx_t c;
@@ -108,6 +127,9 @@ module dsd_s1_engine
     logic found;
     logic [LEVEL_W-1:0] head_level;
     frontier_t front;
+    point_t sibling;
+    logic sibling_found;
+    mod_e grid;
     c = decide_ctx_p2;
     s = decide_side_p2;
     k = s.node.level;
@@ -134,6 +156,19 @@ module dsd_s1_engine
       c = enum_put(c, s.update_level, s.update_mod, front);
       s.update = 1'b1;
     end
+
+    // Look-ahead sibling of a stage-1 visit above the leaf
+    sibling = sibling_point(c, k, sibling_found);
+    grid = c.re.level_mod[k];
+    s.sibling = '0;
+    s.sibling.valid = (c.state == CTX_SEARCH) && s.issue && (k != '0) && !resume;
+    s.sibling.found = sibling_found;
+    s.sibling.level = k;
+    s.sibling.error.re = point_error(c.centre[k].re, sibling.re, sibling.mod, grid);
+    s.sibling.error.im = point_error(c.centre[k].im, sibling.im, sibling.mod, grid);
+    s.sibling.energy = point_energy(sibling, alphabet_top(c.re.alphabet[k]));
+    s.sibling.weight = c.re.weight[k];
+    s.sibling.parent = s.node.parent;
 
     // First child of a prepared level, taken like a climb
     if ((c.state == CTX_PREP) && c.prep_select) begin
@@ -180,16 +215,18 @@ module dsd_s1_engine
         end
       end
 
-      // The climb target lies above k, so the heads read here are those of the record as
-      // it arrived, which keeps this stage's new head of level k off the path.
+      // The climb goes to the lowest level above k whose kept sibling is valid and below
+      // the radius, which a leaf of this pass has already lowered. That sibling is the
+      // level's head, so the heads read here are those of the record as it arrived, which
+      // keeps this stage's new head of level k off the path.
       if (climb) begin
         if (capped) begin
           stop = 1'b1;
           c.s1_cap_hit = 1'b1;
         end else begin
           for (int l = MAX_LAYERS - 1; l >= 1; l--) begin
-            if (live[l] && (3'(unsigned'(l)) >= target)
-                && decide_ctx_p2.lead[l].valid) begin
+            if ((3'(unsigned'(l)) >= target) && decide_ctx_p2.kept_valid[l]
+                && (decide_ctx_p2.kept_metric[l] < c.radius)) begin
               found = 1'b1;
               head_level = LEVEL_W'(unsigned'(l));
             end
@@ -198,6 +235,7 @@ module dsd_s1_engine
             s.action = ACT_HEAD;
             s.action_level = head_level;
             s.error = head_error(decide_ctx_p2, head_level);
+            c.kept_valid[head_level] = 1'b0;
           end else begin
             stop = 1'b1;
           end

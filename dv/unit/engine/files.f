@@ -1,6 +1,7 @@
 rtl/dsd_pkg.sv
 rtl/dsd_engine_pkg.sv
 rtl/dsd_node_metric.sv
+rtl/dsd_sibling_metric.sv
 rtl/dsd_node_entry.sv
 rtl/dsd_s1_engine.sv
 rtl/dsd_s2_engine.sv

@@ -182,8 +182,29 @@ module dsd_node_entry
     return zz;
   endfunction
 
+  // Offset from the centre of every odd value on the level's own grid, v = 2i - 15. Only
+  // the bits above the fraction differ, and they are formed beside the factor's product
+  // so that the nearest value only selects one of them.
+  function automatic logic [15:0][ERR_W-COORD_FRAC-1:0] grid_errors(
+      input logic signed [CENTRE_W-COORD_FRAC-1:0] centre_high);
+    logic [15:0][ERR_W-COORD_FRAC-1:0] high;
+    for (int i = 0; i < 16; i++) begin
+      high[i] = (ERR_W - COORD_FRAC)'(centre_high) - (ERR_W - COORD_FRAC)'(2 * i - 15);
+    end
+    return high;
+  endfunction
+
+  function automatic logic signed [ERR_W-1:0] grid_error(
+      input logic [15:0][ERR_W-COORD_FRAC-1:0] high, input logic [COORD_FRAC-1:0] centre_low,
+      input logic signed [VALUE_W-1:0] value);
+    return {high[{~value[VALUE_W-1], value[3:1]}], centre_low};
+  endfunction
+
   // Offset of an entered level's first node from the unshifted centre: the nearest point
-  // of the zigzag, or the parked point of a resume
+  // of the zigzag, a prepared enumerator's nearest point on a lower-order grid, or the
+  // parked point of a resume
+  logic [15:0][ERR_W-COORD_FRAC-1:0] grid_high_re_p2;
+  logic [15:0][ERR_W-COORD_FRAC-1:0] grid_high_im_p2;
   logic [3:0] near_index_re_p2;
   logic [3:0] near_index_im_p2;
   logic signed [VALUE_W-1:0] near_value_re_p2;
@@ -201,14 +222,21 @@ module dsd_node_entry
     near_index_im_p2 = zigzag_prepared_p2 ? zigzag_prepared_im_p2 : zz_im.index;
     near_value_re_p2 = index_value(near_index_re_p2, zigzag_mod_p2);
     near_value_im_p2 = index_value(near_index_im_p2, zigzag_mod_p2);
+    grid_high_re_p2 = grid_errors(zigzag_centre_p2.re[CENTRE_W-1:COORD_FRAC]);
+    grid_high_im_p2 = grid_errors(zigzag_centre_p2.im[CENTRE_W-1:COORD_FRAC]);
     if (zigzag_resume_p2) begin
       zigzag_error_p2.re = centre_error(zigzag_centre_p2.re, zigzag_resume_coord_p2[0]);
       zigzag_error_p2.im = centre_error(zigzag_centre_p2.im, zigzag_resume_coord_p2[1]);
-    end else begin
+    end else if (zigzag_mod_p2 != zigzag_grid_p2) begin
       zigzag_error_p2.re = point_error(zigzag_centre_p2.re, near_value_re_p2, zigzag_mod_p2,
                                        zigzag_grid_p2);
       zigzag_error_p2.im = point_error(zigzag_centre_p2.im, near_value_im_p2, zigzag_mod_p2,
                                        zigzag_grid_p2);
+    end else begin
+      zigzag_error_p2.re = grid_error(grid_high_re_p2, zigzag_centre_p2.re[COORD_FRAC-1:0],
+                                      near_value_re_p2);
+      zigzag_error_p2.im = grid_error(grid_high_im_p2, zigzag_centre_p2.im[COORD_FRAC-1:0],
+                                      near_value_im_p2);
     end
   end
 
@@ -264,16 +292,17 @@ module dsd_node_entry
 
   // Distance D of the next node: the nearest point of an entered level, the parked point of
   // a resume, or a head, whose offsets the last stage formed. Both squares and their
-  // saturated sum stay in this stage, so the first stage has a single product.
-  error_t next_error;
-  logic [1:0][DIST_W-1:0] next_term;
+  // saturated sum stay in this stage, so the first stage has a single product. An entry
+  // and a head are squared apart and only the distance is selected, because the action
+  // that selects it has a large fan-out in this stage.
+  logic [DIST_W-1:0] head_dist_p3;
+  logic [DIST_W-1:0] entry_dist_p3;
 
-  always_comb begin
-    next_error = term_head_p3 ? term_head_error_p3 : term_entry_error_p3;
-    next_term[0] = metric_term(next_error.re);
-    next_term[1] = metric_term(next_error.im);
-    next_dist_p3 = dist_sum(next_term[0], next_term[1]);
-  end
+  assign head_dist_p3 = dist_sum(metric_term(term_head_error_p3.re),
+                                 metric_term(term_head_error_p3.im));
+  assign entry_dist_p3 = dist_sum(metric_term(term_entry_error_p3.re),
+                                  metric_term(term_entry_error_p3.im));
+  assign next_dist_p3 = term_head_p3 ? head_dist_p3 : entry_dist_p3;
 
   // Order terms of the frontier entered in the last pass
   always_comb begin

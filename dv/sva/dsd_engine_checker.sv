@@ -23,8 +23,10 @@ module dsd_engine_checker
     // verilator lint_off UNUSEDSIGNAL
     input side_t                  side_q        [STAGES],
     input ctx_t                   stage_ctx     [STAGES],
+    input side_t                  s1_decide_side,
     // verilator lint_on UNUSEDSIGNAL
-    input logic    [METRIC_W-1:0] sum_metric
+    input logic    [METRIC_W-1:0] sum_metric,
+    input logic                   sum_pass
 );
 
   localparam int TAGS = 1 << $bits(tag_t);
@@ -190,6 +192,105 @@ module dsd_engine_checker
         side_q[1].node.parent,
         path_parent
     );
+
+  // Kept look-ahead siblings. A climb is the decision of a stage-1 visit that steps to a
+  // kept sibling; the radius it compares against is the one a passing leaf has just set.
+  logic [MAX_LAYERS-1:0] decide_live;
+  logic [MAX_LAYERS-1:0] decide_keepable;
+  logic climb;
+  logic [LEVEL_W-1:0] climb_from;
+  logic [LEVEL_W-1:0] climb_to;
+  logic [METRIC_W-1:0] climb_radius;
+  logic [METRIC_W-1:0] climb_metric;
+  logic climb_stale;
+  logic climb_far;
+  logic context_busy;
+
+  always_comb begin
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      decide_live[l] = (3'(unsigned'(l)) < stage_ctx[2].re.nt) && !stage_ctx[2].re.drop[l];
+    end
+    decide_keepable = decide_live & ~MAX_LAYERS'(1);
+    climb = (stage_ctx[2].state == CTX_SEARCH) && side_q[2].issue
+        && (s1_decide_side.action == ACT_HEAD);
+    climb_from = side_q[2].node.level;
+    climb_to = s1_decide_side.action_level;
+    climb_radius = ((side_q[2].node.level == '0) && side_q[2].pass) ? side_q[2].metric
+                                                                       : stage_ctx[2].radius;
+    climb_metric = stage_ctx[2].kept_metric[climb_to];
+    climb_far = {1'b0, climb_to} >= {1'b0, climb_from} + 3'd2;
+    climb_stale = 1'b0;
+    for (int l = 1; l < MAX_LAYERS; l++) begin
+      if ((LEVEL_W'(unsigned'(l)) > climb_from) && (LEVEL_W'(unsigned'(l)) < climb_to)
+          && stage_ctx[2].kept_valid[l] && (stage_ctx[2].kept_metric[l] >= climb_radius)) begin
+        climb_stale = 1'b1;
+      end
+    end
+    context_busy = (stage_ctx[2].state != CTX_IDLE) && (stage_ctx[2].state != CTX_ENTRY);
+  end
+
+  assert_kept_sibling_read_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      climb |-> stage_ctx[2].kept_valid[climb_to] && (climb_to > climb_from))
+  else $error("dsd_engine: climb from level %0d to level %0d without a valid kept sibling",
+              $sampled(climb_from), $sampled(climb_to));
+
+  assert_kept_sibling_below_radius :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      climb |-> climb_metric < climb_radius)
+  else $error("dsd_engine: kept sibling %0d at level %0d taken at radius %0d",
+              $sampled(climb_metric), $sampled(climb_to), $sampled(climb_radius));
+
+  assert_climbed_sibling_passes :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      climb |-> ##3 side_q[1].issue && sum_pass && (sum_metric == $past(climb_metric, 3)))
+  else $error("dsd_engine: sibling issued by a climb failed the radius test or changed metric");
+
+  assert_kept_cleared_on_load :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      slot_take |=> stage_ctx[1].kept_valid == '0)
+  else $error("dsd_engine: kept siblings valid after a load");
+
+  assert_kept_only_in_tree :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      context_busy |-> (stage_ctx[2].kept_valid & ~decide_keepable) == '0)
+  else $error("dsd_engine: kept sibling valid at the leaf, a dropped level or above NT");
+
+  assert_resume_keeps_none :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      context_busy && (stage_ctx[2].re.run == RUN_RESUME) |-> stage_ctx[2].kept_valid == '0)
+  else $error("dsd_engine: a resume holds a kept sibling");
+
+  // Climbs over two or more levels, and climbs past a valid kept sibling at or above the
+  // radius
+  int climb_far_hits;
+  int climb_stale_hits;
+
+  cover_climb_two_levels :
+  cover property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      climb && climb_far);
+
+  cover_climb_past_stale :
+  cover property (@(posedge clk) disable iff (!rst_n || jp_flush) climb && climb_stale);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      climb_far_hits   <= 0;
+      climb_stale_hits <= 0;
+    end else if (!jp_flush) begin
+      if (climb && climb_far) begin
+        climb_far_hits <= climb_far_hits + 1;
+      end
+      if (climb && climb_stale) begin
+        climb_stale_hits <= climb_stale_hits + 1;
+      end
+    end
+  end
+
+  final begin
+    $display("dsd_engine_checker: %m climbs over two or more levels %0d, past a stale kept sibling %0d",
+             climb_far_hits, climb_stale_hits);
+  end
 
   // One result per accepted task, within the task's cap, and for an extended run exactly
   // one park record and no result

@@ -137,6 +137,92 @@ reports idle. While it is high:
 The job processor only looks at it during a flush. Tag pointers keep counting
 across a flush.
 
+Engine
+------
+
+An engine holds four contexts, one RE each, which circulate through a
+four-stage node pipeline in fixed rotation. A context passes stage 0 once every
+four cycles and issues at most one node visit there, so the engine issues one
+visit per cycle when all four are busy. A task waits in the next-RE slot until
+a context comes round free, and a finished context waits in stage 0 until the
+result register (or the park register, after an extended run) takes its
+result. The context record carries the whole search state: the path, the
+per-level centres and metrics, the frontier of every level, the best path and
+the stage-2 minima.
+
+Two metric lanes run through the pipeline. The main lane computes the metric
+of the issued node. The sibling lane computes, beside every stage-1 visit of a
+node x at a level k above the leaf, the metric of x's look-ahead sibling, the
+child that follows x in level k's order (detection chapter, "Stage 1"). Each
+stage of either lane holds at most one multiply and one add.
+
+===== ============================================ ===============================================
+Stage Main lane                                    Sibling lane
+===== ============================================ ===============================================
+0     issue, ``((D·w) >> 7) + E`` of the node,     ``((D·w) >> 7) + E`` of the previous
+      R·X products for the centre below, order     visit's sibling
+      terms of the level entered in the last pass
+1     ``m = PM + inc`` and the radius test, the    ``m = PM + inc``, written to the kept entry
+      centre's sum and clamp, row pointers and     of the sibling's level
+      head candidates of the issuing enumerator
+2     next head of that enumerator, decision       the sibling (the new head, or the smallest
+      (descend, climb, end), ``c·f`` of the        head over the candidate enumerators) and its
+      centre and the offset of the entered         offsets from the centre
+      level's first node from the centre
+3     frontier of the entered level, squares and   squares of the sibling's offsets and their sum
+      sum of the next node's offsets into D,       into D
+      the next node of a climb
+===== ============================================ ===============================================
+
+The sibling's metric therefore lands in the context in stage 1 of the pass
+after the visit. Each context keeps, per level, the 24-bit kept metric and a
+valid bit, and the valid bits are flops with a reset beside the context's
+state. The first decision that can read the entry is that of the next visit,
+one pass later, in stage 2. It reads only levels above the one it decides on,
+and every level below the current one has been written again on the way down,
+so an entry is never read before its own visit's metric has landed. A load
+clears all valid bits, the lane writes the bit of its level with whether it
+found a next child, and a climb clears the bit of the level it steps to. The
+lane only runs for stage-1 visits above the leaf, so the leaf, a dropped level,
+a level at or above NT and every level of a resume keep their bits clear.
+
+A stage-1 decision descends after a passing node above the leaf. After a leaf
+or a failing first child it climbs: it compares the kept metric of every level
+above with the radius (the leaf's own metric when the leaf has just passed),
+and takes the lowest valid level below the radius. The three comparisons and
+the priority select fit beside the radius test, and the climb can cross any
+number of levels in one decision. The level's head is that sibling, so the
+fourth stage issues it as the next node, and the main lane computes the same
+metric again, which passes. With no level left, stage 1 ends. Neither the lane
+nor the end takes an issue slot, so an RE takes at most cap + 2 issue slots.
+
+For the first node of an entered level, the decision stage takes the nearest
+index from the product c·f and selects that point's offset from the centre
+among the offsets of all sixteen odd values, which are formed beside the
+product. The sibling lane selects its offsets in the same way, from those of
+every axis value of the enumerator that issued and of the other enumerators'
+heads. No add then follows a product or a compare tree in that stage. Stage 3
+squares the offsets of a climb and of an entry apart and selects the distance,
+because the action that decides between them fans out widely there. The R·X
+products of a centre take their coordinates and their row of R from registers
+that stage 3 fills, so no table sits in front of those multipliers either.
+
+An engine runs each task as the detection chapter's budget table says, from
+the task's run, alphabets, S1 and u. A level with a single modulation on its
+own grid, which covers every level of a plain job, is entered as above and
+issues its nearest point in the next pass. A level whose alphabet holds only a
+lower-order modulation takes one pass more, which maps the shifted centre with
+μ and builds the enumerator. A level with several modulations takes one such
+pass per lower-order modulation, then a pass in which the last enumerator gets
+its head and one that takes the smallest head as the level's first child.
+These passes issue no visit. Each context keeps the lower-order enumerators in
+two banks of three, one per interferer, beside its own frontier.
+
+An extended run ends in the park register instead of the result register, and
+the record leaves on ``eng_cls_park_*`` under the usual handshake rules. A
+resume enters every level of the parked path and visits the parked point there,
+without a radius test and without a sibling, and then runs stage 2.
+
 Classification
 --------------
 
@@ -288,31 +374,6 @@ again, so the walker queues it against the decision already taken. Because
 the decision waits for every voter, this cannot happen under the window rule,
 and the classifier's checker asserts that it does not.
 
-Engine
-~~~~~~
-
-An engine runs each task as the detection chapter's budget table says, from
-the task's run, alphabets, S1 and u. A level with a single modulation on its
-own grid, which covers every level of a plain job, is entered as before and
-issues its nearest point in the next pass. A level whose alphabet holds only a
-lower-order modulation takes one pass more, which maps the shifted centre with
-μ and builds the enumerator. A level with several modulations takes one such
-pass per lower-order modulation, then a pass in which the last enumerator gets
-its head and one that takes the smallest head as the level's first child.
-These passes issue no visit. Each context keeps the lower-order enumerators in
-two banks of three, one per interferer, beside its own frontier.
-
-An extended run ends in the park register instead of the result register, and
-the record leaves on ``eng_cls_park_*`` under the usual handshake rules. A
-resume enters every level of the parked path and visits the parked point there,
-without a radius test, and then runs stage 2.
-
-The first stage holds one product per path. The saturated distance D is summed
-in the last stage, after the two squares, so the first stage forms D·w alone.
-The R·X products of a centre take their coordinates and their row of R from
-registers that the last stage fills, so no table sits in front of those
-multipliers either.
-
 Progress
 ~~~~~~~~
 
@@ -407,7 +468,8 @@ QR unit            one group every 16 cycles
 rotation           one RE every 2 cycles or better
 dispatcher         one RE per cycle to the engines
 engine             one node visit per cycle, four contexts in fixed rotation,
-                   the next RE loaded while the current one runs
+                   the next RE loaded while the current one runs, at most
+                   cap + 2 issue slots per RE
 LLR unit           one RE every 2 cycles or better
 reorder buffer     one RE every 2 cycles or better
 packer             up to 16 LLRs per cycle

@@ -250,6 +250,17 @@ leaf's siblings. A finished stage-2 path can then lie below d_ML with no cap
 involved, and the engine flags it with ``counter_beat_ml`` as in the capped
 case.
 
+How far the visited leaf can lie above its best sibling is measured, not
+derived, because the floored order terms alone would allow up to about w/8 LLR
+where the exact terms of two children differ by less than their resolution.
+On 200,000 random leaf levels per modulation with the factor that follows the
+weight, half of them with the centre within 1/64 of a midpoint between grid
+values (``make model-selftest``, seed 1), the first child's increment lay at
+most 1.97 LLR and at most 0.024·w above the best of the K×K set, and never
+above it for QPSK. For example, a 16-QAM leaf with w = 100, f = 2050 and c = (2047,
+1024) gives +3 and +1 the same order term on the I axis, so (+3, +1) comes
+first at 6451 although (+1, +1) costs 6402, 0.77 LLR less.
+
 Stage 2
 -------
 

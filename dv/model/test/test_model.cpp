@@ -1005,6 +1005,7 @@ int main(int argc, char** argv) {
   test_jobs(rng);
   test_health(rng);
   test_interference(rng);
+  test_lookahead(rng);
 
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0) std::printf("TEST PASSED\n");

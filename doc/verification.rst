@@ -96,7 +96,9 @@ Cover points
 ------------
 
 Every unit test reports the events it must reach and fails when one is never
-reached. The top-level tests reach each corner case of the requirements by
+reached. The engine test draws its stage-1 cases from random tasks that the
+model's trace shows reaching the event, and checks the event again for every
+task it sends. The top-level tests reach each corner case of the requirements by
 construction.
 
 =========================================== =========================================
@@ -104,6 +106,19 @@ Cover point                                 Reached by
 =========================================== =========================================
 cap hit on the first descent (T1 = NT)      ``t1_eq_nt``, ``engine``
 counter path below the stage-1 metric       ``engine``
+stage-1 climb over two and over three       ``engine``
+levels in one step
+kept sibling made stale by a radius drop    ``engine``
+kept sibling in another row of the K×K set  ``engine``
+look-ahead from another candidate's         ``engine``
+enumerator at an extended level
+QPSK level whose four children all pass     ``engine``
+stage-1 limit on a climb, flag set          ``engine``
+NT = 1, and NT = 2 behind NT = 4 in every   ``engine``
+context
+dropped interferer level behind an RE that  ``engine``
+left that level's kept sibling valid
+16-QAM leaf in the order-versus-value tie   ``engine``
 stage-2 path abandoned at the clip          ``engine``
 all-zero channel column                     ``zero_column``, ``qr``
 tiny column beside a huge one               ``tiny_column``, ``qr``

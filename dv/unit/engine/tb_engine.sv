@@ -11,6 +11,17 @@ module tb_engine;
     output bit [$bits(park_t)-1:0] park
   );
 
+  // Directed stage-1 tasks: random tasks kept when the model's trace shows the event
+  import "DPI-C" function int tb_engine_find(
+    input int event_kind,
+    input int seed,
+    output bit [$bits(task_t)-1:0] task_out
+  );
+  import "DPI-C" function int tb_engine_event(
+    input bit [$bits(task_t)-1:0] task_in,
+    input int event_kind
+  );
+
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int TAGS = 256;
   localparam int LOAD_TASKS = 3000;
@@ -42,6 +53,24 @@ module tb_engine;
     SCENE_SIC,
     SCENE_NEAR_CAP
   } scene_e;
+
+  // Stage-1 events, numbered as in tb_engine_model.cpp
+  typedef enum int {
+    EV_CLIMB_TWO,
+    EV_CLIMB_THREE,
+    EV_STALE_SIBLING,
+    EV_OTHER_ROW,
+    EV_OTHER_ENUMERATOR,
+    EV_QPSK_ALL_PASS,
+    EV_T1_EQUALS_NT,
+    EV_SINGLE_LEVEL,
+    EV_TWO_LEVELS,
+    EV_FOUR_LEVELS,
+    EV_LIMIT_ON_CLIMB,
+    EV_VALID_AT_LEVEL2,
+    EV_DROPPED_CLIMB,
+    EV_TIE_REGION
+  } event_e;
 
   // Directed level shapes of the ML metric, one modulation at a time
   typedef enum int {
@@ -654,6 +683,38 @@ module tb_engine;
     send(t);
   endtask
 
+  // Directed stage-1 tasks, sent back to back so that they fill the contexts
+  task automatic send_event(input event_e kind, input int count);
+    for (int n = 0; n < count; n++) begin
+      task_t t;
+      logic intf;
+      while (pending[next_tag]) begin
+        @(posedge clk);
+      end
+      if (tb_engine_find(int'(kind), int'($urandom), t) == 0) begin
+        $error("tb_engine: no task with event %s found", kind.name());
+        errors++;
+        return;
+      end
+      t.tag = next_tag;
+      t.slot = 1'($urandom);
+      if (tb_engine_event(t, int'(kind)) != 0) begin
+        hits[$sformatf("s1_%s", kind.name())]++;
+      end else begin
+        $error("tb_engine: directed task %s misses its event", kind.name());
+        errors++;
+      end
+      intf = t.ns != t.nt;
+      open_case[next_tag] = 1'b0;
+      intf_case[next_tag] = intf;
+      kind_of[next_tag] = t.run == RUN_EXTENDED ? RUN_KIND_EXTENDED : RUN_KIND_DECIDED;
+      scene_of[next_tag] = SCENE_RANDOM;
+      next_tag++;
+      send(t);
+      if (intf) task_t2[t.tag] = T2_W'(desired_budget(t));
+    end
+  endtask
+
   // Events of the interference cases
   function automatic void count_intf_events(input task_t t, input result_t r);
     int nt;
@@ -1056,6 +1117,28 @@ module tb_engine;
     end
     $display("tb_engine: level shapes done, %0d checked", checked_count);
 
+    // Stage-1 look-ahead events, four of a kind to fill every context, then four of the next.
+    // Each pair puts the second kind right behind the first in the same context.
+    for (int n = 0; n < 6; n++) begin
+      send_event(EV_CLIMB_TWO, 4);
+      send_event(EV_CLIMB_THREE, 4);
+      send_event(EV_STALE_SIBLING, 4);
+      send_event(EV_OTHER_ROW, 4);
+      send_event(EV_OTHER_ENUMERATOR, 4);
+      send_event(EV_QPSK_ALL_PASS, 4);
+      send_event(EV_T1_EQUALS_NT, 4);
+      send_event(EV_SINGLE_LEVEL, 4);
+      send_event(EV_FOUR_LEVELS, 4);
+      send_event(EV_TWO_LEVELS, 4);
+      send_event(EV_LIMIT_ON_CLIMB, 4);
+      send_event(EV_TIE_REGION, 4);
+      // A dropped interferer level behind an RE that left that level's sibling valid
+      send_event(EV_VALID_AT_LEVEL2, 4);
+      send_event(EV_DROPPED_CLIMB, 4);
+      drain(20000);
+    end
+    $display("tb_engine: stage-1 look-ahead cases done, %0d checked", checked_count);
+
     // Back-to-back with stalls
     ready_percent = 60;
     gap_percent   = 10;
@@ -1197,7 +1280,21 @@ module tb_engine;
           "intf_rerun_near_cap",
           "intf_strong",
           "intf_qam256_qpsk",
-          "intf_visits_at_cap"
+          "intf_visits_at_cap",
+          "s1_EV_CLIMB_TWO",
+          "s1_EV_CLIMB_THREE",
+          "s1_EV_STALE_SIBLING",
+          "s1_EV_OTHER_ROW",
+          "s1_EV_OTHER_ENUMERATOR",
+          "s1_EV_QPSK_ALL_PASS",
+          "s1_EV_T1_EQUALS_NT",
+          "s1_EV_SINGLE_LEVEL",
+          "s1_EV_TWO_LEVELS",
+          "s1_EV_FOUR_LEVELS",
+          "s1_EV_LIMIT_ON_CLIMB",
+          "s1_EV_VALID_AT_LEVEL2",
+          "s1_EV_DROPPED_CLIMB",
+          "s1_EV_TIE_REGION"
       };
       foreach (needed[n]) begin
         if (!hits.exists(needed[n])) begin

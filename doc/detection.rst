@@ -243,10 +243,11 @@ The child order ranks children by D' around the shifted centre, with the
 quantised factor f, floored order terms and the rounded energy table, while the
 metric uses the exact increment. Where the two disagree, a later sibling can
 have a smaller increment than an earlier one. At a level above the leaf this
-only changes which passing nodes come first. At the leaf it means that stage 1
-does not visit a leaf sibling whose increment lies below the visited leaf's,
-so the best leaf is the best among the leaves visited, not the best of every
-leaf's siblings. A finished stage-2 path can then lie below d_ML with no cap
+changes which passing nodes come first, and a failing first child or kept
+sibling can end the level before a later child that would pass. At the leaf it
+means that stage 1 does not visit a leaf sibling whose increment lies below
+the visited leaf's, so the best leaf is the best among the leaves visited, not
+the best of every leaf's siblings. A finished stage-2 path can then lie below d_ML with no cap
 involved, and the engine flags it with ``counter_beat_ml`` as in the capped
 case.
 
@@ -257,9 +258,9 @@ On 200,000 random leaf levels per modulation with the factor that follows the
 weight, half of them with the centre within 1/64 of a midpoint between grid
 values (``make model-selftest``, seed 1), the first child's increment lay at
 most 1.97 LLR and at most 0.024·w above the best of the K×K set, and never
-above it for QPSK. For example, a 16-QAM leaf with w = 100, f = 2050 and c = (2047,
-1024) gives +3 and +1 the same order term on the I axis, so (+3, +1) comes
-first at 6451 although (+1, +1) costs 6402, 0.77 LLR less.
+above it for QPSK. For example, a 16-QAM leaf with w = 100, f = 2050 and
+c = (2047, 1024) gives +3 and +1 the same order term on the I axis, so
+(+3, +1) comes first at 6451 although (+1, +1) costs 6402, 0.77 LLR less.
 
 Stage 2
 -------

@@ -688,6 +688,7 @@ module tb_engine;
     for (int n = 0; n < count; n++) begin
       task_t t;
       logic intf;
+      string name;
       while (pending[next_tag]) begin
         @(posedge clk);
       end
@@ -699,7 +700,8 @@ module tb_engine;
       t.tag = next_tag;
       t.slot = 1'($urandom);
       if (tb_engine_event(t, int'(kind)) != 0) begin
-        hits[$sformatf("s1_%s", kind.name())]++;
+        name = $sformatf("s1_%s", kind.name());
+        hits[name]++;
       end else begin
         $error("tb_engine: directed task %s misses its event", kind.name());
         errors++;

@@ -194,20 +194,26 @@ module dsd_engine
   endfunction
 
   // Second metric lane
-  logic [DIST_W-1:0] sibling_distance;
+  logic [1:0][DIST_W-1:0] sibling_term;
   logic [INC_W-1:0] sibling_inc;
   logic [METRIC_W-1:0] sibling_metric;
+  logic [ENERGY_SUM_W-1:0] sibling_energy;
+
+  assign sibling_energy = point_energy(side_q[0].sibling.x,
+                                       alphabet_top(stage_ctx[0].re.alphabet[side_q[0].sibling.level]));
 
   dsd_sibling_metric u_sibling (
-      .square_error_p3   (side_q[3].sibling.error),
-      .square_distance_p3(sibling_distance),
-      .weight_distance_p0(side_q[0].sibling.distance),
-      .weight_weight_p0  (side_q[0].sibling.weight),
-      .weight_energy_p0  (side_q[0].sibling.energy),
-      .weight_inc_p0     (sibling_inc),
-      .sum_parent_p1     (side_q[1].sibling.parent),
-      .sum_inc_p1        (side_q[1].sibling.inc),
-      .sum_metric_p1     (sibling_metric)
+      .square_x_p3     (side_q[3].sibling.x),
+      .square_centre_p3(stage_ctx[3].centre[side_q[3].sibling.level]),
+      .square_grid_p3  (stage_ctx[3].re.level_mod[side_q[3].sibling.level]),
+      .square_term_p3  (sibling_term),
+      .weight_term_p0  (side_q[0].sibling.term),
+      .weight_weight_p0(side_q[0].sibling.weight),
+      .weight_energy_p0(sibling_energy),
+      .weight_inc_p0   (sibling_inc),
+      .sum_parent_p1   (side_q[1].sibling.parent),
+      .sum_inc_p1      (side_q[1].sibling.inc),
+      .sum_metric_p1   (sibling_metric)
   );
 
   // Stage 0: result hand-over, load, issue, order terms of the last entry
@@ -466,19 +472,28 @@ module dsd_engine
 
   // Stage 2: shifted centre and zigzags of the entered level, decisions
   logic [1:0][SCALED_W-1:0] zigzag_scaled;
-  logic zigzag_resume;
-  error_t zigzag_error;
+  zigzag_t zigzag_re;
+  zigzag_t zigzag_im;
   ctx_t s2_decide_ctx;
   side_t s2_decide_side;
 
-  // A resume enters its parked points until its stage 1 ends
-  assign zigzag_resume = (stage_ctx[2].re.run == RUN_RESUME)
-      && ((stage_ctx[2].state == CTX_ENTRY) || (stage_ctx[2].state == CTX_SEARCH));
-
+  // The entered level's zigzags, and the coordinates of its first node where they do not
+  // lie on its own grid: a prepared enumerator's nearest point, or a resume's parked point
   always_comb begin
+    point_t near;
     decide_side_in = side_q[2];
     decide_side_in.entry_scaled = zigzag_scaled;
-    decide_side_in.entry_error = zigzag_error;
+    near.mod = side_q[2].entry_mod;
+    near.re = index_value(side_q[2].zz_re.index, side_q[2].entry_mod);
+    near.im = index_value(side_q[2].zz_im.index, side_q[2].entry_mod);
+    if (side_q[2].prep_build) begin
+      decide_side_in.entry_coord[0] = coord_of(near.re, near.mod, side_q[2].entry_grid);
+      decide_side_in.entry_coord[1] = coord_of(near.im, near.mod, side_q[2].entry_grid);
+    end else begin
+      decide_side_in.zz_re = zigzag_re;
+      decide_side_in.zz_im = zigzag_im;
+      decide_side_in.entry_coord = side_q[2].resume_coord;
+    end
     if (stage_ctx[2].state == CTX_ENTRY) begin
       decide_side_in.action = ACT_ENTER;
       decide_side_in.action_level = side_q[2].entry_level;
@@ -514,7 +529,7 @@ module dsd_engine
   // Stage 3: frontier of the entered level, next node
   frontier_t enter_front;
   point_t enter_nearest;
-  logic [DIST_W-1:0] next_dist;
+  logic [1:0][DIST_W-1:0] next_term;
   logic entry_resume;
   shift_t enter_shift;
   logic [1:0][COORD_W-1:0] enter_coord;
@@ -527,14 +542,9 @@ module dsd_engine
       .zigzag_centre_p2  (side_q[2].entry_centre),
       .zigzag_factor_p2  (side_q[2].entry_factor),
       .zigzag_scaled_p2  (zigzag_scaled),
-      .zigzag_prepared_p2(side_q[2].prep_build),
-      .zigzag_prepared_re_p2(side_q[2].zz_re.index),
-      .zigzag_prepared_im_p2(side_q[2].zz_im.index),
       .zigzag_mod_p2     (side_q[2].entry_mod),
-      .zigzag_grid_p2    (side_q[2].entry_grid),
-      .zigzag_resume_p2  (zigzag_resume),
-      .zigzag_resume_coord_p2(side_q[2].resume_coord),
-      .zigzag_error_p2   (zigzag_error),
+      .zigzag_re_p2      (zigzag_re),
+      .zigzag_im_p2      (zigzag_im),
       .map_product_p1    (side_q[1].map_product),
       .map_shift_p1      (side_q[1].entry_shift),
       .map_mod_p1        (side_q[1].entry_mod),
@@ -544,18 +554,20 @@ module dsd_engine
       .term_scaled_p3    (side_q[3].entry_scaled),
       .term_prepared_p3  (side_q[3].prep_build),
       .term_prepared_shift_p3(side_q[3].entry_shift),
-      .term_prepared_re_p3(side_q[3].zz_re),
-      .term_prepared_im_p3(side_q[3].zz_im),
+      .term_zigzag_re_p3 (side_q[3].zz_re),
+      .term_zigzag_im_p3 (side_q[3].zz_im),
       .term_shift_p3     (enter_shift),
       .term_mod_p3       (side_q[3].entry_mod),
+      .term_centre_p3    (side_q[3].entry_centre),
       .term_grid_p3      (side_q[3].entry_grid),
+      .term_coord_p3     (entry_resume || side_q[3].prep_build),
+      .term_coord_value_p3(side_q[3].entry_coord),
       .term_head_p3      (side_q[3].action == ACT_HEAD),
       .term_head_error_p3(side_q[3].error),
-      .term_entry_error_p3(side_q[3].entry_error),
       .front_p3          (enter_front),
       .nearest_p3        (enter_nearest),
       .nearest_coord_p3  (enter_coord),
-      .next_dist_p3      (next_dist),
+      .next_term_p3      (next_term),
       .order_error_p3    (order_error),
       .order_error_p0    (side_q[0].order_error),
       .order_term_p0     (order_fill)
@@ -675,14 +687,14 @@ module dsd_engine
           : stage_ctx[3].re.rbar[rbar_index(ring_d[0].next_entry, LEVEL_W'(unsigned'(j)))];
     end
     if ((side_q[3].action == ACT_ENTER) || (side_q[3].action == ACT_HEAD)) begin
-      ring_d[0].next.distance = next_dist;
+      ring_d[0].next.term = next_term;
     end
   end
 
   always_comb begin
     side_d[0] = side_q[3];
     side_d[0].order_error = order_error;
-    side_d[0].sibling.distance = sibling_distance;
+    side_d[0].sibling.term = sibling_term;
     if (side_fill == 2'd1) begin
       side_d[0].action = ACT_PREP;
     end else if (side_fill == 2'd2) begin

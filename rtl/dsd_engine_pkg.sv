@@ -106,7 +106,7 @@ package dsd_engine_pkg;
     logic [LEVEL_W-1:0]     level;
     point_t                 x;
     logic [WEIGHT_W-1:0]    weight;
-    logic [DIST_W-1:0]      distance;
+    logic [1:0][DIST_W-1:0] term;
     logic [METRIC_W-1:0]    parent;
     logic [METRIC_W-1:0]    diff;
     logic                   test;
@@ -171,18 +171,17 @@ package dsd_engine_pkg;
   } rank_t;
 
   // Look-ahead sibling of a stage-1 visit on its way through the second metric lane. The
-  // decision stage finds it and forms its offsets, and the fields after that fill in over
-  // the next three stages, the last of them in the following pass.
+  // decision stage finds it, and the fields after that fill in over the next two stages,
+  // the last of them in the following pass.
   typedef struct packed {
-    logic                   valid;
-    logic                   found;
-    logic [LEVEL_W-1:0]     level;
-    error_t                 error;
-    logic [ENERGY_SUM_W-1:0] energy;
-    logic [WEIGHT_W-1:0]    weight;
-    logic [METRIC_W-1:0]    parent;
-    logic [DIST_W-1:0]      distance;
-    logic [INC_W-1:0]       inc;
+    logic                    valid;
+    logic                    found;
+    logic [LEVEL_W-1:0]      level;
+    point_t                  x;
+    logic [WEIGHT_W-1:0]     weight;
+    logic [METRIC_W-1:0]     parent;
+    logic [1:0][DIST_W-1:0]  term;
+    logic [INC_W-1:0]        inc;
   } sibling_t;
 
   // Side record that travels with a context through one pass
@@ -208,10 +207,11 @@ package dsd_engine_pkg;
     logic [1:0][SCALED_W-1:0]               entry_scaled;
     point_t                                 resume_point;
     logic [1:0][COORD_W-1:0]                resume_coord;
+    logic [1:0][COORD_W-1:0]                entry_coord;
     zigzag_t                                zz_re;
     zigzag_t                                zz_im;
     error_t                                 error;
-    error_t                                 entry_error;
+    error_t [MAX_LAYERS-1:0]                head_error;
     logic [1:0][K_MAX-1:0][ORDER_ERR_W-1:0] order_error;
     logic [K_MAX-1:0][ORDER_DIST_W-1:0]     head_cand;
     logic [K_MAX-1:0]                       head_elig;
@@ -573,6 +573,25 @@ package dsd_engine_pkg;
     logic [INC_W:0] sum;
     sum = {2'b00, a} + {1'b0, b};
     return (sum > (INC_W + 1)'(METRIC_MAX)) ? METRIC_MAX : sum[METRIC_W-1:0];
+  endfunction
+
+  // Increment ((D·w) >> 7) + E of a node with axis terms t_re and t_im, for which
+  // D = min(t_re + t_im, 2^16 - 1). Each term is weighted on its own and the two products
+  // and the energy row are summed at once, so that no add sits in front of a multiply. A
+  // saturated D takes the increment of 2^16 - 1 instead.
+  function automatic logic [INC_W-1:0] weighted_inc(input logic [1:0][DIST_W-1:0] term,
+                                                    input logic [WEIGHT_W-1:0] weight,
+                                                    input logic [ENERGY_SUM_W-1:0] energy);
+    logic [DIST_W:0] term_sum;
+    logic [DIST_W+WEIGHT_W:0] energy_row;
+    logic [DIST_W+WEIGHT_W:0] weighted;
+    logic [DIST_W+WEIGHT_W:0] saturated;
+    term_sum = {1'b0, term[0]} + {1'b0, term[1]};
+    energy_row = (DIST_W + WEIGHT_W + 1)'(energy) << WEIGHT_FRAC;
+    weighted = (DIST_W + WEIGHT_W + 1)'(term[0]) * (DIST_W + WEIGHT_W + 1)'(weight)
+        + (DIST_W + WEIGHT_W + 1)'(term[1]) * (DIST_W + WEIGHT_W + 1)'(weight) + energy_row;
+    saturated = (DIST_W + WEIGHT_W + 1)'(DIST_MAX) * (DIST_W + WEIGHT_W + 1)'(weight) + energy_row;
+    return INC_W'((term_sum[DIST_W] ? saturated : weighted) >> WEIGHT_FRAC);
   endfunction
 
   function automatic logic [DIST_W-1:0] dist_sum(input logic [DIST_W-1:0] a,

@@ -1,11 +1,10 @@
 // Entry of a level: the shifted centre, the per-axis zigzags around it and their terms.
 // The third stage multiplies the centre by the level factor, which is the one multiply of
-// that stage, takes the nearest index and the first direction straight from the
-// product's upper bits, and subtracts the nearest point from the unshifted centre. The
-// fourth stage squares that offset into the two axis terms of the next node's metric and
-// sums them, lists the first K values of each zigzag and forms their offsets from the
-// shifted centre, which the first stage of the next pass squares into the order terms of
-// the new frontier.
+// that stage, and takes the nearest index and the first direction straight from the
+// product's upper bits. The fourth stage squares the next node's offset from the
+// unshifted centre into the two axis terms of its metric, lists the first K values of
+// each zigzag and forms their offsets from the shifted centre, which the first stage of
+// the next pass squares into the order terms of the new frontier.
 module dsd_node_entry
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
@@ -13,14 +12,9 @@ module dsd_node_entry
     input  centre_t                zigzag_centre_p2,
     input  logic    [FACTOR_W-1:0] zigzag_factor_p2,
     output logic    [1:0][SCALED_W-1:0] zigzag_scaled_p2,
-    input  logic                   zigzag_prepared_p2,
-    input  logic    [3:0]          zigzag_prepared_re_p2,
-    input  logic    [3:0]          zigzag_prepared_im_p2,
     input  mod_e                   zigzag_mod_p2,
-    input  mod_e                   zigzag_grid_p2,
-    input  logic                   zigzag_resume_p2,
-    input  logic    [1:0][COORD_W-1:0] zigzag_resume_coord_p2,
-    output error_t                 zigzag_error_p2,
+    output zigzag_t                zigzag_re_p2,
+    output zigzag_t                zigzag_im_p2,
 
     input  logic    [1:0][MAP_W-1:0] map_product_p1,
     input  shift_t                   map_shift_p1,
@@ -32,18 +26,20 @@ module dsd_node_entry
     input  logic      [1:0][SCALED_W-1:0]                term_scaled_p3,
     input  logic                                         term_prepared_p3,
     input  shift_t                                       term_prepared_shift_p3,
-    input  zigzag_t                                      term_prepared_re_p3,
-    input  zigzag_t                                      term_prepared_im_p3,
+    input  zigzag_t                                      term_zigzag_re_p3,
+    input  zigzag_t                                      term_zigzag_im_p3,
     output shift_t                                       term_shift_p3,
     input  mod_e                                         term_mod_p3,
+    input  centre_t                                      term_centre_p3,
     input  mod_e                                         term_grid_p3,
+    input  logic                                         term_coord_p3,
+    input  logic      [1:0][COORD_W-1:0]                 term_coord_value_p3,
     input  logic                                         term_head_p3,
     input  error_t                                       term_head_error_p3,
-    input  error_t                                       term_entry_error_p3,
     output frontier_t                                    front_p3,
     output point_t                                       nearest_p3,
     output logic      [1:0][COORD_W-1:0]                 nearest_coord_p3,
-    output logic      [DIST_W-1:0]                       next_dist_p3,
+    output logic      [1:0][DIST_W-1:0]                  next_term_p3,
     output logic      [1:0][ K_MAX-1:0][ORDER_ERR_W-1:0] order_error_p3,
 
     input  logic [1:0][K_MAX-1:0][ORDER_ERR_W-1:0] order_error_p0,
@@ -166,6 +162,8 @@ module dsd_node_entry
   assign product_im_p2 = product_of(zigzag_centre_p2.im, zigzag_factor_p2);
   assign zigzag_scaled_p2[0] = product_re_p2[PRODUCT_W-1:FACTOR_FRAC];
   assign zigzag_scaled_p2[1] = product_im_p2[PRODUCT_W-1:FACTOR_FRAC];
+  assign zigzag_re_p2 = axis_zigzag(zigzag_scaled_p2[0][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
+  assign zigzag_im_p2 = axis_zigzag(zigzag_scaled_p2[1][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
 
   // Zigzag of a lower-order modulation: the nearest index from c'_m in the same way, and
   // the first direction from c' against the index's coordinate
@@ -182,64 +180,6 @@ module dsd_node_entry
     return zz;
   endfunction
 
-  // Offset from the centre of every odd value on the level's own grid, v = 2i - 15. Only
-  // the bits above the fraction differ, and they are formed beside the factor's product
-  // so that the nearest value only selects one of them.
-  function automatic logic [15:0][ERR_W-COORD_FRAC-1:0] grid_errors(
-      input logic signed [CENTRE_W-COORD_FRAC-1:0] centre_high);
-    logic [15:0][ERR_W-COORD_FRAC-1:0] high;
-    for (int i = 0; i < 16; i++) begin
-      high[i] = (ERR_W - COORD_FRAC)'(centre_high) - (ERR_W - COORD_FRAC)'(2 * i - 15);
-    end
-    return high;
-  endfunction
-
-  function automatic logic signed [ERR_W-1:0] grid_error(
-      input logic [15:0][ERR_W-COORD_FRAC-1:0] high, input logic [COORD_FRAC-1:0] centre_low,
-      input logic signed [VALUE_W-1:0] value);
-    return {high[{~value[VALUE_W-1], value[3:1]}], centre_low};
-  endfunction
-
-  // Offset of an entered level's first node from the unshifted centre: the nearest point
-  // of the zigzag, a prepared enumerator's nearest point on a lower-order grid, or the
-  // parked point of a resume
-  logic [15:0][ERR_W-COORD_FRAC-1:0] grid_high_re_p2;
-  logic [15:0][ERR_W-COORD_FRAC-1:0] grid_high_im_p2;
-  logic [3:0] near_index_re_p2;
-  logic [3:0] near_index_im_p2;
-  logic signed [VALUE_W-1:0] near_value_re_p2;
-  logic signed [VALUE_W-1:0] near_value_im_p2;
-
-  always_comb begin
-    // The direction bits are not needed for the nearest point
-    // verilator lint_off UNUSEDSIGNAL
-    zigzag_t zz_re;
-    zigzag_t zz_im;
-    // verilator lint_on UNUSEDSIGNAL
-    zz_re = axis_zigzag(zigzag_scaled_p2[0][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
-    zz_im = axis_zigzag(zigzag_scaled_p2[1][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
-    near_index_re_p2 = zigzag_prepared_p2 ? zigzag_prepared_re_p2 : zz_re.index;
-    near_index_im_p2 = zigzag_prepared_p2 ? zigzag_prepared_im_p2 : zz_im.index;
-    near_value_re_p2 = index_value(near_index_re_p2, zigzag_mod_p2);
-    near_value_im_p2 = index_value(near_index_im_p2, zigzag_mod_p2);
-    grid_high_re_p2 = grid_errors(zigzag_centre_p2.re[CENTRE_W-1:COORD_FRAC]);
-    grid_high_im_p2 = grid_errors(zigzag_centre_p2.im[CENTRE_W-1:COORD_FRAC]);
-    if (zigzag_resume_p2) begin
-      zigzag_error_p2.re = centre_error(zigzag_centre_p2.re, zigzag_resume_coord_p2[0]);
-      zigzag_error_p2.im = centre_error(zigzag_centre_p2.im, zigzag_resume_coord_p2[1]);
-    end else if (zigzag_mod_p2 != zigzag_grid_p2) begin
-      zigzag_error_p2.re = point_error(zigzag_centre_p2.re, near_value_re_p2, zigzag_mod_p2,
-                                       zigzag_grid_p2);
-      zigzag_error_p2.im = point_error(zigzag_centre_p2.im, near_value_im_p2, zigzag_mod_p2,
-                                       zigzag_grid_p2);
-    end else begin
-      zigzag_error_p2.re = grid_error(grid_high_re_p2, zigzag_centre_p2.re[COORD_FRAC-1:0],
-                                      near_value_re_p2);
-      zigzag_error_p2.im = grid_error(grid_high_im_p2, zigzag_centre_p2.im[COORD_FRAC-1:0],
-                                      near_value_im_p2);
-    end
-  end
-
   assign map_re_p1 = map_zigzag(map_product_p1[0], map_shift_p1.re, map_mod_p1, map_grid_p1);
   assign map_im_p1 = map_zigzag(map_product_p1[1], map_shift_p1.im, map_mod_p1, map_grid_p1);
 
@@ -249,15 +189,13 @@ module dsd_node_entry
   zigzag_t term_im_p3;
 
   always_comb begin
+    term_re_p3 = term_zigzag_re_p3;
+    term_im_p3 = term_zigzag_im_p3;
     if (term_prepared_p3) begin
       term_shift_p3 = term_prepared_shift_p3;
-      term_re_p3 = term_prepared_re_p3;
-      term_im_p3 = term_prepared_im_p3;
     end else begin
       term_shift_p3.re = shift_of(term_scaled_p3[0]);
       term_shift_p3.im = shift_of(term_scaled_p3[1]);
-      term_re_p3 = axis_zigzag(term_scaled_p3[0][SCALED_W-1:COORD_FRAC], term_mod_p3);
-      term_im_p3 = axis_zigzag(term_scaled_p3[1][SCALED_W-1:COORD_FRAC], term_mod_p3);
     end
   end
 
@@ -290,19 +228,33 @@ module dsd_node_entry
     end
   end
 
-  // Distance D of the next node: the nearest point of an entered level, the parked point of
-  // a resume, or a head, whose offsets the last stage formed. Both squares and their
-  // saturated sum stay in this stage, so the first stage has a single product. An entry
-  // and a head are squared apart and only the distance is selected, because the action
-  // that selects it has a large fan-out in this stage.
-  logic [DIST_W-1:0] head_dist_p3;
-  logic [DIST_W-1:0] entry_dist_p3;
+  // Axis terms of the next node: the nearest point of an entered level, the parked point
+  // of a resume or the nearest point of a prepared enumerator, whose coordinates the last
+  // stage looked up, or a head, whose offsets the last stage formed. A nearest point on
+  // the level's own grid only subtracts from the upper bits of the centre. The terms are
+  // summed inside the next stage's product, so this stage holds one subtract and one
+  // square. An entry and a head are squared apart and only the terms are selected,
+  // because the action that selects them has a large fan-out in this stage.
+  error_t entry_error_p3;
+  logic [1:0][DIST_W-1:0] head_term_p3;
+  logic [1:0][DIST_W-1:0] entry_term_p3;
 
-  assign head_dist_p3 = dist_sum(metric_term(term_head_error_p3.re),
-                                 metric_term(term_head_error_p3.im));
-  assign entry_dist_p3 = dist_sum(metric_term(term_entry_error_p3.re),
-                                  metric_term(term_entry_error_p3.im));
-  assign next_dist_p3 = term_head_p3 ? head_dist_p3 : entry_dist_p3;
+  always_comb begin
+    if (term_coord_p3) begin
+      entry_error_p3.re = centre_error(term_centre_p3.re, term_coord_value_p3[0]);
+      entry_error_p3.im = centre_error(term_centre_p3.im, term_coord_value_p3[1]);
+    end else begin
+      entry_error_p3.re = point_error(term_centre_p3.re, nearest_p3.re, nearest_p3.mod,
+                                      nearest_p3.mod);
+      entry_error_p3.im = point_error(term_centre_p3.im, nearest_p3.im, nearest_p3.mod,
+                                      nearest_p3.mod);
+    end
+    head_term_p3[0] = metric_term(term_head_error_p3.re);
+    head_term_p3[1] = metric_term(term_head_error_p3.im);
+    entry_term_p3[0] = metric_term(entry_error_p3.re);
+    entry_term_p3[1] = metric_term(entry_error_p3.im);
+    next_term_p3 = term_head_p3 ? head_term_p3 : entry_term_p3;
+  end
 
   // Order terms of the frontier entered in the last pass
   always_comb begin

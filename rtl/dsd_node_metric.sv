@@ -1,9 +1,9 @@
 // Node metric: increment of the issued node and the centre of the level below.
-// The first stage forms D·w with the energy term folded into the same product sum, and
-// the R·X products of the entry level; the second adds them up. The products stay apart
-// until the second stage so that it holds a single carry-save sum and one
-// carry-propagate add. The node brings D already summed and saturated, so the first
-// stage has one product on every path.
+// The first stage weights the node's two axis terms with the energy term folded into the
+// same product sum, and forms the R·X products of the entry level; the second adds them
+// up. The products stay apart until the second stage so that it holds a single
+// carry-save sum and one carry-propagate add. Every path of the first stage holds one
+// product.
 module dsd_node_metric
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
@@ -28,19 +28,13 @@ module dsd_node_metric
     output centre_t                centre_p1
 );
 
-  // Weighted distance plus energy, ((D·w) >> 7) + E as one product sum. D arrives
-  // saturated from the fourth stage.
-  logic [WEIGHT_W-1:0] weight_p0;
+  // Weighted distance plus energy, ((D·w) >> 7) + E, from the two axis terms that the
+  // fourth stage squared
   logic [ENERGY_SUM_W-1:0] energy_p0;
-  logic [DIST_W+WEIGHT_W-1:0] energy_row_p0;
-  logic [DIST_W+WEIGHT_W-1:0] weighted_p0;
 
-  assign weight_p0 = issue_node_p0.weight;
   assign energy_p0 = point_energy(issue_node_p0.x,
                                   alphabet_top(issue_ctx_p0.re.alphabet[issue_node_p0.level]));
-  assign energy_row_p0 = (DIST_W + WEIGHT_W)'(energy_p0) << WEIGHT_FRAC;
-  assign weighted_p0 = issue_node_p0.distance * weight_p0 + energy_row_p0;
-  assign inc_p0 = INC_W'(weighted_p0 >> WEIGHT_FRAC);
+  assign inc_p0 = weighted_inc(issue_node_p0.term, issue_node_p0.weight, energy_p0);
 
   // Products R·X of the entry level, one lane per level above it. The issued node's own
   // lane takes its coordinates, the others those the last stage laid out. A dropped level

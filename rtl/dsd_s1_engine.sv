@@ -26,6 +26,22 @@ module dsd_s1_engine
     output ctx_t  climb_ctx_out_p3
 );
 
+  // Offset of a level's head from the level's centre
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic error_t head_error(input ctx_t c, input logic [LEVEL_W-1:0] level);
+    frontier_t front;
+    // verilator lint_on UNUSEDSIGNAL
+    error_t error;
+    mod_e grid;
+    front = enum_get(c, level, c.lead[level].mod);
+    grid = c.re.level_mod[level];
+    error.re = point_error(c.centre[level].re, $signed(front.axis_re[front.head_row]), front.mod,
+                           grid);
+    error.im = point_error(c.centre[level].im, $signed(front.axis_im[front.head_col]), front.mod,
+                           grid);
+    return error;
+  endfunction
+
   // Row pointers and head candidates of the enumerator that issued, or of one that a
   // preparation pass has just filled
   always_comb begin
@@ -45,6 +61,12 @@ module dsd_s1_engine
     end
     head_side_out_p1.update_level = level;
     head_side_out_p1.update_mod = mod;
+
+    // Offsets of every level's head, for the decision to select once it has picked a level
+    // to climb to. Only the issuing level's pointers move in this stage, not its head.
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      head_side_out_p1.head_error[l] = head_error(head_ctx_p1, LEVEL_W'(unsigned'(l)));
+    end
     for (int i = 0; i < K_MAX; i++) begin
       logic [PTR_W-1:0] col;
       col = front.ptr[i];
@@ -75,22 +97,6 @@ module dsd_s1_engine
     return {a_high, r_high};
   endfunction
 
-  // Offset of a level's head from the level's centre
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic error_t head_error(input ctx_t c, input logic [LEVEL_W-1:0] level);
-    frontier_t front;
-    // verilator lint_on UNUSEDSIGNAL
-    error_t error;
-    mod_e grid;
-    front = enum_get(c, level, c.lead[level].mod);
-    grid = c.re.level_mod[level];
-    error.re = point_error(c.centre[level].re, $signed(front.axis_re[front.head_row]), front.mod,
-                           grid);
-    error.im = point_error(c.centre[level].im, $signed(front.axis_im[front.head_col]), front.mod,
-                           grid);
-    return error;
-  endfunction
-
   // Next child of a level once its issuing enumerator has moved on: the head of the
   // level's own enumerator, or the smallest head over the candidate enumerators
   // verilator lint_off UNUSEDSIGNAL
@@ -107,27 +113,6 @@ module dsd_s1_engine
     x.re = $signed(front.axis_re[front.head_row]);
     x.im = $signed(front.axis_im[front.head_col]);
     return x;
-  endfunction
-
-  // Offsets from the centre of every axis value of an enumerator, and of its head
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [K_MAX-1:0][ERR_W-1:0] axis_errors(
-      input logic signed [CENTRE_W-1:0] centre, input logic [K_MAX-1:0][VALUE_W-1:0] value,
-      input mod_e mod, input mod_e grid);
-    logic [K_MAX-1:0][ERR_W-1:0] error;
-    for (int i = 0; i < K_MAX; i++) begin
-      error[i] = $unsigned(point_error(centre, $signed(value[i]), mod, grid));
-    end
-    return error;
-  endfunction
-
-  function automatic error_t front_head_error(input frontier_t front, input centre_t centre,
-                                              input mod_e grid);
-    // verilator lint_on UNUSEDSIGNAL
-    error_t error;
-    error.re = point_error(centre.re, $signed(front.axis_re[front.head_row]), front.mod, grid);
-    error.im = point_error(centre.im, $signed(front.axis_im[front.head_col]), front.mod, grid);
-    return error;
   endfunction
 
   // Decision after the radius test
@@ -150,15 +135,6 @@ module dsd_s1_engine
     frontier_t front;
     point_t sibling;
     logic sibling_found;
-    mod_e grid;
-    // verilator lint_off UNUSEDSIGNAL
-    frontier_t issued;
-    // verilator lint_on UNUSEDSIGNAL
-    frontier_t [LOW_SLOTS-1:0] bank;
-    logic [K_MAX-1:0][ERR_W-1:0] issued_error_re;
-    logic [K_MAX-1:0][ERR_W-1:0] issued_error_im;
-    error_t own_head_error;
-    error_t [LOW_SLOTS-1:0] bank_head_error;
     c = decide_ctx_p2;
     s = decide_side_p2;
     k = s.node.level;
@@ -186,36 +162,13 @@ module dsd_s1_engine
       s.update = 1'b1;
     end
 
-    // Look-ahead sibling of a stage-1 visit above the leaf. Its offsets are formed for
-    // every axis value of the enumerator that issued and for the heads of the others, so
-    // that the pick of the new head and of the smallest head only selects one of them.
+    // Look-ahead sibling of a stage-1 visit above the leaf
     sibling = sibling_point(c, k, sibling_found);
-    grid = c.re.level_mod[k];
-    issued = enum_get(decide_ctx_p2, k, s.node.x.mod);
-    issued_error_re = axis_errors(decide_ctx_p2.centre[k].re, issued.axis_re, issued.mod, grid);
-    issued_error_im = axis_errors(decide_ctx_p2.centre[k].im, issued.axis_im, issued.mod, grid);
-    bank = decide_ctx_p2.bank[decide_ctx_p2.re.level_index[k]];
-    own_head_error = front_head_error(decide_ctx_p2.front[k], decide_ctx_p2.centre[k], grid);
-    for (int m = 0; m < LOW_SLOTS; m++) begin
-      bank_head_error[m] = front_head_error(bank[m], decide_ctx_p2.centre[k], grid);
-    end
     s.sibling = '0;
     s.sibling.valid = (c.state == CTX_SEARCH) && s.issue && (k != '0) && !resume;
     s.sibling.found = sibling_found;
     s.sibling.level = k;
-    if (sibling.mod == s.node.x.mod) begin
-      s.sibling.error.re = $signed(issued_error_re[row[ROW_W-1:0]]);
-      s.sibling.error.im = $signed(issued_error_im[front.head_col]);
-    end else if (sibling.mod == decide_ctx_p2.front[k].mod) begin
-      s.sibling.error = own_head_error;
-    end else if (sibling.mod == MOD_QPSK) begin
-      s.sibling.error = bank_head_error[0];
-    end else if (sibling.mod == MOD_16QAM) begin
-      s.sibling.error = bank_head_error[1];
-    end else begin
-      s.sibling.error = bank_head_error[2];
-    end
-    s.sibling.energy = point_energy(sibling, alphabet_top(c.re.alphabet[k]));
+    s.sibling.x = sibling;
     s.sibling.weight = c.re.weight[k];
     s.sibling.parent = s.node.parent;
 
@@ -223,7 +176,7 @@ module dsd_s1_engine
     if ((c.state == CTX_PREP) && c.prep_select) begin
       s.action = ACT_HEAD;
       s.action_level = c.prep_level;
-      s.error = head_error(decide_ctx_p2, c.prep_level);
+      s.error = s.head_error[c.prep_level];
     end
 
     if ((c.state == CTX_SEARCH) && s.issue) begin
@@ -283,7 +236,7 @@ module dsd_s1_engine
           if (found) begin
             s.action = ACT_HEAD;
             s.action_level = head_level;
-            s.error = head_error(decide_ctx_p2, head_level);
+            s.error = s.head_error[head_level];
             c.kept_valid[head_level] = 1'b0;
           end else begin
             stop = 1'b1;

@@ -288,7 +288,8 @@ module dsd_s2_engine
         end
         c.next_coord[0] = grid_coord(c.next.x.re);
         c.next_coord[1] = grid_coord(c.next.x.im);
-        c.next.distance = metric[pick];
+        c.next.term[0] = metric[pick];
+        c.next.term[1] = '0;
         c.next.parent = parent_of(c.best_pm, k, tree_levels(c.re.nt, c.re.drop));
         c.next.diff = c.thr - parent_of(c.best_pm, k, tree_levels(c.re.nt, c.re.drop));
         c.next.test = 1'b1;

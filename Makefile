@@ -51,7 +51,7 @@ TARGET_TESTS = \
   target_intf_symbol:$(TOP_LIST):+test=intf_symbol,+case=$(CASES)/intf_symbol
 
 # Tests that fail today and are listed as known issues in the README
-KNOWN_ISSUES = target_ber
+KNOWN_ISSUES =
 
 .PHONY: all lint elab test model-selftest cases mutants formal synth-engine fuzz clean
 

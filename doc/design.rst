@@ -153,28 +153,36 @@ the stage-2 minima.
 Two metric lanes run through the pipeline. The main lane computes the metric
 of the issued node. The sibling lane computes, beside every stage-1 visit of a
 node x at a level k above the leaf, the metric of x's look-ahead sibling, the
-child that follows x in level k's order (detection chapter, "Stage 1"). Each
-stage of either lane holds at most one multiply and one add.
+child that follows x in level k's order (detection chapter, "Stage 1").
 
 ===== ============================================ ===============================================
 Stage Main lane                                    Sibling lane
 ===== ============================================ ===============================================
-0     issue, ``((D·w) >> 7) + E`` of the node,     ``((D·w) >> 7) + E`` of the previous
-      R·X products for the centre below, order     visit's sibling
-      terms of the level entered in the last pass
+0     issue, the increment from the node's two     the increment of the previous visit's sibling,
+      axis terms, R·X products for the centre      with its energy term
+      below, order terms of the level entered in
+      the last pass
 1     ``m = PM + inc`` and the radius test, the    ``m = PM + inc``, written to the kept entry
       centre's sum and clamp, row pointers and     of the sibling's level
-      head candidates of the issuing enumerator
+      head candidates of the issuing enumerator,
+      offsets of every level's head
 2     next head of that enumerator, decision       the sibling (the new head, or the smallest
-      (descend, climb, end), ``c·f`` of the        head over the candidate enumerators) and its
-      centre and the offset of the entered         offsets from the centre
-      level's first node from the centre
-3     frontier of the entered level, squares and   squares of the sibling's offsets and their sum
-      sum of the next node's offsets into D,       into D
-      the next node of a climb
+      (descend, climb, end), ``c·f`` and the       head of the level's other candidate
+      zigzags of the entered level, offsets of a   enumerators) and its level's centre
+      prepared or resumed first node
+3     frontier of the entered level, offsets of    offsets of the sibling and their squares
+      its nearest point and squares of the next
+      node's offsets, the next node of a climb
 ===== ============================================ ===============================================
 
-The sibling's metric therefore lands in the context in stage 1 of the pass
+Every path through a stage of either lane passes at most one multiply and one
+add. The squares of the fourth stage give the axis terms t_re and t_im, and the
+first stage weights both in one product sum, ``((t_re·w + t_im·w) >> 7) + E``
+with the energy row added in the same tree. The distance D = min(t_re + t_im,
+2^16 - 1) is never formed as a number: the carry of t_re + t_im only selects
+the increment of 2^16 - 1, which is formed beside it.
+
+The sibling's metric lands in the context in stage 1 of the pass
 after the visit. Each context keeps, per level, the 24-bit kept metric and a
 valid bit, and the valid bits are flops with a reset beside the context's
 state. The first decision that can read the entry is that of the next visit,
@@ -196,16 +204,17 @@ fourth stage issues it as the next node, and the main lane computes the same
 metric again, which passes. With no level left, stage 1 ends. Neither the lane
 nor the end takes an issue slot, so an RE takes at most cap + 2 issue slots.
 
-For the first node of an entered level, the decision stage takes the nearest
-index from the product c·f and selects that point's offset from the centre
-among the offsets of all sixteen odd values, which are formed beside the
-product. The sibling lane selects its offsets in the same way, from those of
-every axis value of the enumerator that issued and of the other enumerators'
-heads. No add then follows a product or a compare tree in that stage. Stage 3
-squares the offsets of a climb and of an entry apart and selects the distance,
-because the action that decides between them fans out widely there. The R·X
-products of a centre take their coordinates and their row of R from registers
-that stage 3 fills, so no table sits in front of those multipliers either.
+The fourth stage holds one subtract ahead of each square. For the nearest point
+of a level on its own grid the subtract only touches the bits above the
+fraction, and the offsets of a head, of a prepared enumerator's nearest point
+and of a resume's parked point are formed from registers one or two stages
+earlier. An entry's and a head's offsets are squared apart and only the terms
+are selected, because the action that decides between them fans out widely in
+that stage. The sibling's pick compares the other enumerators' heads among
+themselves beside the pick of the new head, so that it adds only a select
+after it. The R·X products of a centre take their coordinates and their row of
+R from registers that stage 3 fills, so no table sits in front of those
+multipliers either.
 
 An engine runs each task as the detection chapter's budget table says, from
 the task's run, alphabets, S1 and u. A level with a single modulation on its

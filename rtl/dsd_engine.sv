@@ -204,8 +204,8 @@ module dsd_engine
 
   dsd_sibling_metric u_sibling (
       .square_x_p3     (side_q[3].sibling.x),
-      .square_centre_p3(stage_ctx[3].centre[side_q[3].sibling.level]),
-      .square_grid_p3  (stage_ctx[3].re.level_mod[side_q[3].sibling.level]),
+      .square_centre_p3(side_q[3].sibling.centre),
+      .square_grid_p3  (side_q[3].sibling.grid),
       .square_term_p3  (sibling_term),
       .weight_term_p0  (side_q[0].sibling.term),
       .weight_weight_p0(side_q[0].sibling.weight),
@@ -477,23 +477,27 @@ module dsd_engine
   ctx_t s2_decide_ctx;
   side_t s2_decide_side;
 
-  // The entered level's zigzags, and the coordinates of its first node where they do not
-  // lie on its own grid: a prepared enumerator's nearest point, or a resume's parked point
+  // The entered level's zigzags, and the offset of its first node where that does not lie
+  // on its own grid: a prepared enumerator's nearest point, or a resume's parked point.
+  // Both are known from registers here.
   always_comb begin
     point_t near;
+    logic [1:0][COORD_W-1:0] coord;
     decide_side_in = side_q[2];
     decide_side_in.entry_scaled = zigzag_scaled;
     near.mod = side_q[2].entry_mod;
     near.re = index_value(side_q[2].zz_re.index, side_q[2].entry_mod);
     near.im = index_value(side_q[2].zz_im.index, side_q[2].entry_mod);
     if (side_q[2].prep_build) begin
-      decide_side_in.entry_coord[0] = coord_of(near.re, near.mod, side_q[2].entry_grid);
-      decide_side_in.entry_coord[1] = coord_of(near.im, near.mod, side_q[2].entry_grid);
+      coord[0] = coord_of(near.re, near.mod, side_q[2].entry_grid);
+      coord[1] = coord_of(near.im, near.mod, side_q[2].entry_grid);
     end else begin
       decide_side_in.zz_re = zigzag_re;
       decide_side_in.zz_im = zigzag_im;
-      decide_side_in.entry_coord = side_q[2].resume_coord;
+      coord = side_q[2].resume_coord;
     end
+    decide_side_in.entry_error.re = centre_error(side_q[2].entry_centre.re, coord[0]);
+    decide_side_in.entry_error.im = centre_error(side_q[2].entry_centre.im, coord[1]);
     if (stage_ctx[2].state == CTX_ENTRY) begin
       decide_side_in.action = ACT_ENTER;
       decide_side_in.action_level = side_q[2].entry_level;
@@ -561,7 +565,7 @@ module dsd_engine
       .term_centre_p3    (side_q[3].entry_centre),
       .term_grid_p3      (side_q[3].entry_grid),
       .term_coord_p3     (entry_resume || side_q[3].prep_build),
-      .term_coord_value_p3(side_q[3].entry_coord),
+      .term_coord_error_p3(side_q[3].entry_error),
       .term_head_p3      (side_q[3].action == ACT_HEAD),
       .term_head_error_p3(side_q[3].error),
       .front_p3          (enter_front),

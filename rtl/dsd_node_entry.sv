@@ -33,7 +33,7 @@ module dsd_node_entry
     input  centre_t                                      term_centre_p3,
     input  mod_e                                         term_grid_p3,
     input  logic                                         term_coord_p3,
-    input  logic      [1:0][COORD_W-1:0]                 term_coord_value_p3,
+    input  error_t                                       term_coord_error_p3,
     input  logic                                         term_head_p3,
     input  error_t                                       term_head_error_p3,
     output frontier_t                                    front_p3,
@@ -228,9 +228,9 @@ module dsd_node_entry
     end
   end
 
-  // Axis terms of the next node: the nearest point of an entered level, the parked point
-  // of a resume or the nearest point of a prepared enumerator, whose coordinates the last
-  // stage looked up, or a head, whose offsets the last stage formed. A nearest point on
+  // Axis terms of the next node: the nearest point of an entered level, or the parked point
+  // of a resume, the nearest point of a prepared enumerator or a head, whose offsets the
+  // last two stages formed. A nearest point on
   // the level's own grid only subtracts from the upper bits of the centre. The terms are
   // summed inside the next stage's product, so this stage holds one subtract and one
   // square. An entry and a head are squared apart and only the terms are selected,
@@ -241,8 +241,7 @@ module dsd_node_entry
 
   always_comb begin
     if (term_coord_p3) begin
-      entry_error_p3.re = centre_error(term_centre_p3.re, term_coord_value_p3[0]);
-      entry_error_p3.im = centre_error(term_centre_p3.im, term_coord_value_p3[1]);
+      entry_error_p3 = term_coord_error_p3;
     end else begin
       entry_error_p3.re = point_error(term_centre_p3.re, nearest_p3.re, nearest_p3.mod,
                                       nearest_p3.mod);

@@ -97,22 +97,74 @@ module dsd_s1_engine
     return {a_high, r_high};
   endfunction
 
-  // Next child of a level once its issuing enumerator has moved on: the head of the
-  // level's own enumerator, or the smallest head over the candidate enumerators
+  // Next child of a level once its issuing enumerator has moved on: the new head of that
+  // enumerator, or the smallest head of the level's other candidate enumerators, the
+  // lower-order modulation on a tie. The other heads are compared among themselves beside
+  // the pick of the new head, and every row's candidate against their best, so that the
+  // pick only selects.
   // verilator lint_off UNUSEDSIGNAL
   function automatic point_t sibling_point(input ctx_t c, input logic [LEVEL_W-1:0] level,
+                                           input mod_e issued_mod, input logic [ROW_W:0] row,
+                                           input logic [K_MAX-1:0][ORDER_DIST_W-1:0] cand,
                                            output logic found);
-    lead_t lead;
-    frontier_t front;
+    frontier_t issued;
+    frontier_t own;
+    frontier_t [LOW_SLOTS-1:0] low;
     // verilator lint_on UNUSEDSIGNAL
-    point_t x;
-    lead = lead_of(c, level);
-    front = enum_get(c, level, lead.mod);
-    found = lead.valid;
-    x.mod = front.mod;
-    x.re = $signed(front.axis_re[front.head_row]);
-    x.im = $signed(front.axis_im[front.head_col]);
-    return x;
+    logic [CAND_W-1:0] alphabet;
+    logic multi;
+    logic [3:0] valid;
+    logic [3:0][ORDER_DIST_W-1:0] order;
+    point_t [3:0] head;
+    logic [1:0] pair_low;
+    logic [1:0] pair_high;
+    logic [1:0] best;
+    logic best_valid;
+    mod_e best_mod;
+    logic [K_MAX-1:0] wins;
+    point_t [K_MAX-1:0] next;
+    logic [ROW_W-1:0] pick;
+    issued = enum_get(c, level, issued_mod);
+    own = c.front[level];
+    low = c.bank[c.re.level_index[level]];
+    alphabet = c.re.alphabet[level];
+    multi = alphabet_multi(alphabet);
+    pick = row[ROW_W-1:0];
+
+    // Best of the other enumerators
+    for (int m = 0; m < 4; m++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      frontier_t f;
+      // verilator lint_on UNUSEDSIGNAL
+      mod_e mod;
+      logic listed;
+      f = (m == 3) ? own : low[m];
+      mod = (m == 3) ? own.mod : mod_e'(m);
+      listed = (m == 3) || (alphabet[m] && (mod != own.mod));
+      valid[m] = multi && listed && f.head_valid && (mod != issued_mod);
+      order[m] = f.head_dist;
+      head[m].mod = f.mod;
+      head[m].re = $signed(f.axis_re[f.head_row]);
+      head[m].im = $signed(f.axis_im[f.head_col]);
+    end
+    pair_low = (valid[0] && (!valid[1] || (order[0] <= order[1]))) ? 2'd0 : 2'd1;
+    pair_high = (valid[2] && (!valid[3] || (order[2] <= order[3]))) ? 2'd2 : 2'd3;
+    best = ((valid[0] || valid[1]) && (!(valid[2] || valid[3]) || (order[pair_low] <= order[pair_high])))
+        ? pair_low : pair_high;
+    best_valid = |valid;
+    best_mod = (best == 2'd3) ? own.mod : mod_e'(best);
+
+    // Every row's cell after the pointer move, and whether it beats that best
+    for (int i = 0; i < K_MAX; i++) begin
+      next[i].mod = issued.mod;
+      next[i].re = $signed(issued.axis_re[i]);
+      next[i].im = $signed(issued.axis_im[issued.ptr[i][ROW_W-1:0]]);
+      wins[i] = !best_valid || (cand[i] < order[best])
+          || ((cand[i] == order[best]) && (issued_mod < best_mod));
+    end
+
+    found = row[ROW_W] || best_valid;
+    return (row[ROW_W] && wins[pick]) ? next[pick] : head[best];
   endfunction
 
   // Decision after the radius test
@@ -163,12 +215,14 @@ module dsd_s1_engine
     end
 
     // Look-ahead sibling of a stage-1 visit above the leaf
-    sibling = sibling_point(c, k, sibling_found);
+    sibling = sibling_point(decide_ctx_p2, k, s.node.x.mod, row, s.head_cand, sibling_found);
     s.sibling = '0;
     s.sibling.valid = (c.state == CTX_SEARCH) && s.issue && (k != '0) && !resume;
     s.sibling.found = sibling_found;
     s.sibling.level = k;
     s.sibling.x = sibling;
+    s.sibling.centre = c.centre[k];
+    s.sibling.grid = c.re.level_mod[k];
     s.sibling.weight = c.re.weight[k];
     s.sibling.parent = s.node.parent;
 

@@ -162,15 +162,16 @@ Stage Main lane                                    Sibling lane
       axis terms, R·X products for the centre      with its energy term
       below, order terms of the level entered in
       the last pass
-1     ``m = PM + inc`` and the radius test, the    ``m = PM + inc``, written to the kept entry
-      centre's sum and clamp, row pointers and     of the sibling's level
-      head candidates of the issuing enumerator,
-      offsets of every level's head
-2     next head of that enumerator, decision       the sibling (the new head, or the smallest
-      (descend, climb, end), ``c·f`` and the       head of the level's other candidate
-      zigzags of the entered level, offsets of a   enumerators) and its level's centre
+1     ``m = PM + inc`` and the radius test, the    ``m = PM + inc`` of the previous visit's
+      centre's sum and clamp, row pointers and     sibling, written to the kept entry of its
+      head candidates of the issuing enumerator,   level; the issuing enumerator's cell of every
+      offsets of every level's head                row and the smallest head of the level's
+                                                   other enumerators, with their offsets
+2     next head of that enumerator, decision       the sibling: the new head, or that smallest
+      (descend, climb, end), ``c·f`` and the       head when it comes first
+      zigzags of the entered level, offsets of a
       prepared or resumed first node
-3     frontier of the entered level, offsets of    offsets of the sibling and their squares
+3     frontier of the entered level, offsets of    squares of the sibling's offsets
       its nearest point and squares of the next
       node's offsets, the next node of a climb
 ===== ============================================ ===============================================
@@ -204,15 +205,16 @@ fourth stage issues it as the next node, and the main lane computes the same
 metric again, which passes. With no level left, stage 1 ends. Neither the lane
 nor the end takes an issue slot, so an RE takes at most cap + 2 issue slots.
 
-The fourth stage holds one subtract ahead of each square. For the nearest point
+The fourth stage holds at most one subtract ahead of each square. For the nearest point
 of a level on its own grid the subtract only touches the bits above the
 fraction, and the offsets of a head, of a prepared enumerator's nearest point
 and of a resume's parked point are formed from registers one or two stages
 earlier. An entry's and a head's offsets are squared apart and only the terms
 are selected, because the action that decides between them fans out widely in
-that stage. The sibling's pick compares the other enumerators' heads among
-themselves beside the pick of the new head, so that it adds only a select
-after it. The R·X products of a centre take their coordinates and their row of
+that stage. The sibling lane forms its candidates and their offsets in stage 1,
+from registers that the visit does not change there, so stage 2 compares only
+every row's head candidate with the best of the other enumerators beside the
+pick of the new head, and then selects. The R·X products of a centre take their coordinates and their row of
 R from registers that stage 3 fills, so no table sits in front of those
 multipliers either.
 

@@ -203,9 +203,7 @@ module dsd_engine
                                        alphabet_top(stage_ctx[0].re.alphabet[side_q[0].sibling.level]));
 
   dsd_sibling_metric u_sibling (
-      .square_x_p3     (side_q[3].sibling.x),
-      .square_centre_p3(side_q[3].sibling.centre),
-      .square_grid_p3  (side_q[3].sibling.grid),
+      .square_error_p3 (side_q[3].sibling.error),
       .square_term_p3  (sibling_term),
       .weight_term_p0  (side_q[0].sibling.term),
       .weight_weight_p0(side_q[0].sibling.weight),

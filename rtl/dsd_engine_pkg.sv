@@ -178,13 +178,28 @@ package dsd_engine_pkg;
     logic                    found;
     logic [LEVEL_W-1:0]      level;
     point_t                  x;
-    centre_t                 centre;
-    mod_e                    grid;
+    error_t                  error;
     logic [WEIGHT_W-1:0]     weight;
     logic [METRIC_W-1:0]     parent;
     logic [1:0][DIST_W-1:0]  term;
     logic [INC_W-1:0]        inc;
   } sibling_t;
+
+  // What the second stage knows of the issuing level's next child before the new head is
+  // picked: the issuing enumerator's cell of every row after the pointer move, the
+  // offsets of its axis values, the heads of the level's enumerators with their offsets,
+  // and which of the other enumerators has the smallest head
+  typedef struct packed {
+    point_t [K_MAX-1:0]                 next;
+    logic [K_MAX-1:0][ROW_W-1:0]        next_col;
+    logic [1:0][K_MAX-1:0][ERR_W-1:0]   axis_error;
+    point_t [3:0]            head;
+    error_t [3:0]            head_error;
+    logic                    other_valid;
+    logic [1:0]              other;
+    logic [ORDER_DIST_W-1:0] other_order;
+    mod_e                    other_mod;
+  } ahead_t;
 
   // Side record that travels with a context through one pass
   typedef struct packed {
@@ -234,6 +249,7 @@ package dsd_engine_pkg;
     logic [Q_MAX/2-1:0][QIDX_W-1:0]         pair_index;
     logic [Q_MAX/2-1:0][ORDER_DIST_W-1:0]   pair_dist;
     logic [DELTA_W-1:0]                     gain;
+    ahead_t                                 ahead;
     sibling_t                               sibling;
   } side_t;
 

@@ -61,6 +61,7 @@ module dsd_s1_engine
     end
     head_side_out_p1.update_level = level;
     head_side_out_p1.update_mod = mod;
+    head_side_out_p1.ahead = ahead_of(head_ctx_p1, level, front);
 
     // Offsets of every level's head, for the decision to select once it has picked a level
     // to climb to. Only the issuing level's pointers move in this stage, not its head.
@@ -97,41 +98,35 @@ module dsd_s1_engine
     return {a_high, r_high};
   endfunction
 
-  // Next child of a level once its issuing enumerator has moved on: the new head of that
-  // enumerator, or the smallest head of the level's other candidate enumerators, the
-  // lower-order modulation on a tie. The other heads are compared among themselves beside
-  // the pick of the new head, and every row's candidate against their best, so that the
-  // pick only selects.
+  // The issuing level's candidates for its next child: every row's cell of the issuing
+  // enumerator after the pointer move, and the smallest head of the level's other
+  // candidate enumerators (the lower-order modulation on a tie), with their offsets. The
+  // decision stage then only compares the new head with that best and selects. Offsets
+  // are formed for every axis value and every head and selected only in the next stage:
+  // selected here, synthesis shares one subtract behind the selection.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic point_t sibling_point(input ctx_t c, input logic [LEVEL_W-1:0] level,
-                                           input mod_e issued_mod, input logic [ROW_W:0] row,
-                                           input logic [K_MAX-1:0][ORDER_DIST_W-1:0] cand,
-                                           output logic found);
-    frontier_t issued;
+  function automatic ahead_t ahead_of(input ctx_t c, input logic [LEVEL_W-1:0] level,
+                                      input frontier_t issued);
     frontier_t own;
     frontier_t [LOW_SLOTS-1:0] low;
     // verilator lint_on UNUSEDSIGNAL
+    ahead_t a;
     logic [CAND_W-1:0] alphabet;
     logic multi;
+    mod_e grid;
+    centre_t centre;
     logic [3:0] valid;
     logic [3:0][ORDER_DIST_W-1:0] order;
-    point_t [3:0] head;
     logic [1:0] pair_low;
     logic [1:0] pair_high;
     logic [1:0] best;
-    logic best_valid;
-    mod_e best_mod;
-    logic [K_MAX-1:0] wins;
-    point_t [K_MAX-1:0] next;
-    logic [ROW_W-1:0] pick;
-    issued = enum_get(c, level, issued_mod);
     own = c.front[level];
     low = c.bank[c.re.level_index[level]];
     alphabet = c.re.alphabet[level];
     multi = alphabet_multi(alphabet);
-    pick = row[ROW_W-1:0];
+    grid = c.re.level_mod[level];
+    centre = c.centre[level];
 
-    // Best of the other enumerators
     for (int m = 0; m < 4; m++) begin
       // verilator lint_off UNUSEDSIGNAL
       frontier_t f;
@@ -141,30 +136,34 @@ module dsd_s1_engine
       f = (m == 3) ? own : low[m];
       mod = (m == 3) ? own.mod : mod_e'(m);
       listed = (m == 3) || (alphabet[m] && (mod != own.mod));
-      valid[m] = multi && listed && f.head_valid && (mod != issued_mod);
+      valid[m] = multi && listed && f.head_valid && (mod != issued.mod);
       order[m] = f.head_dist;
-      head[m].mod = f.mod;
-      head[m].re = $signed(f.axis_re[f.head_row]);
-      head[m].im = $signed(f.axis_im[f.head_col]);
+      a.head[m].mod = f.mod;
+      a.head[m].re = $signed(f.axis_re[f.head_row]);
+      a.head[m].im = $signed(f.axis_im[f.head_col]);
+      a.head_error[m].re = point_error(centre.re, a.head[m].re, f.mod, grid);
+      a.head_error[m].im = point_error(centre.im, a.head[m].im, f.mod, grid);
     end
     pair_low = (valid[0] && (!valid[1] || (order[0] <= order[1]))) ? 2'd0 : 2'd1;
     pair_high = (valid[2] && (!valid[3] || (order[2] <= order[3]))) ? 2'd2 : 2'd3;
     best = ((valid[0] || valid[1]) && (!(valid[2] || valid[3]) || (order[pair_low] <= order[pair_high])))
         ? pair_low : pair_high;
-    best_valid = |valid;
-    best_mod = (best == 2'd3) ? own.mod : mod_e'(best);
+    a.other_valid = |valid;
+    a.other = best;
+    a.other_order = order[best];
+    a.other_mod = (best == 2'd3) ? own.mod : mod_e'(best);
 
-    // Every row's cell after the pointer move, and whether it beats that best
     for (int i = 0; i < K_MAX; i++) begin
-      next[i].mod = issued.mod;
-      next[i].re = $signed(issued.axis_re[i]);
-      next[i].im = $signed(issued.axis_im[issued.ptr[i][ROW_W-1:0]]);
-      wins[i] = !best_valid || (cand[i] < order[best])
-          || ((cand[i] == order[best]) && (issued_mod < best_mod));
+      a.next_col[i] = issued.ptr[i][ROW_W-1:0];
+      a.next[i].mod = issued.mod;
+      a.next[i].re = $signed(issued.axis_re[i]);
+      a.next[i].im = $signed(issued.axis_im[a.next_col[i]]);
+      a.axis_error[0][i] = $unsigned(point_error(centre.re, $signed(issued.axis_re[i]),
+                                                 issued.mod, grid));
+      a.axis_error[1][i] = $unsigned(point_error(centre.im, $signed(issued.axis_im[i]),
+                                                 issued.mod, grid));
     end
-
-    found = row[ROW_W] || best_valid;
-    return (row[ROW_W] && wins[pick]) ? next[pick] : head[best];
+    return a;
   endfunction
 
   // Decision after the radius test
@@ -185,7 +184,9 @@ module dsd_s1_engine
     logic found;
     logic [LEVEL_W-1:0] head_level;
     frontier_t front;
-    point_t sibling;
+    logic [ROW_W-1:0] pick;
+    logic [K_MAX-1:0] wins;
+    logic sibling_new;
     logic sibling_found;
     c = decide_ctx_p2;
     s = decide_side_p2;
@@ -215,14 +216,24 @@ module dsd_s1_engine
     end
 
     // Look-ahead sibling of a stage-1 visit above the leaf
-    sibling = sibling_point(decide_ctx_p2, k, s.node.x.mod, row, s.head_cand, sibling_found);
+    pick = row[ROW_W-1:0];
+    for (int i = 0; i < K_MAX; i++) begin
+      wins[i] = !s.ahead.other_valid || (s.head_cand[i] < s.ahead.other_order)
+          || ((s.head_cand[i] == s.ahead.other_order) && (s.node.x.mod < s.ahead.other_mod));
+    end
+    sibling_new = row[ROW_W] && wins[pick];
+    sibling_found = row[ROW_W] || s.ahead.other_valid;
     s.sibling = '0;
     s.sibling.valid = (c.state == CTX_SEARCH) && s.issue && (k != '0) && !resume;
     s.sibling.found = sibling_found;
     s.sibling.level = k;
-    s.sibling.x = sibling;
-    s.sibling.centre = c.centre[k];
-    s.sibling.grid = c.re.level_mod[k];
+    s.sibling.x = sibling_new ? s.ahead.next[pick] : s.ahead.head[s.ahead.other];
+    if (sibling_new) begin
+      s.sibling.error.re = $signed(s.ahead.axis_error[0][pick]);
+      s.sibling.error.im = $signed(s.ahead.axis_error[1][s.ahead.next_col[pick]]);
+    end else begin
+      s.sibling.error = s.ahead.head_error[s.ahead.other];
+    end
     s.sibling.weight = c.re.weight[k];
     s.sibling.parent = s.node.parent;
 

@@ -1,15 +1,13 @@
 // Second metric lane: the metric of the look-ahead sibling of a stage-1 visit. The
-// decision stage finds the sibling. The fourth stage forms its offsets from the level's
-// centre and squares them into the two axis terms, the first stage of the next pass
-// forms ((D·w) >> 7) + E from them, and the second adds the parent metric of the visited
-// node, whose sibling shares it. Each stage holds the same arithmetic as the main lane.
+// decision stage finds the sibling and its offsets from the level's centre. The fourth
+// stage squares them into the two axis terms, the first stage of the next pass forms
+// ((D·w) >> 7) + E from them, and the second adds the parent metric of the visited node,
+// whose sibling shares it.
 module dsd_sibling_metric
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
 (
-    input  point_t                       square_x_p3,
-    input  centre_t                      square_centre_p3,
-    input  mod_e                         square_grid_p3,
+    input  error_t                       square_error_p3,
     output logic    [1:0][DIST_W-1:0]    square_term_p3,
 
     input  logic    [1:0][DIST_W-1:0]    weight_term_p0,
@@ -23,10 +21,8 @@ module dsd_sibling_metric
 );
 
   // Axis terms
-  assign square_term_p3[0] = metric_term(point_error(square_centre_p3.re, square_x_p3.re,
-                                                     square_x_p3.mod, square_grid_p3));
-  assign square_term_p3[1] = metric_term(point_error(square_centre_p3.im, square_x_p3.im,
-                                                     square_x_p3.mod, square_grid_p3));
+  assign square_term_p3[0] = metric_term(square_error_p3.re);
+  assign square_term_p3[1] = metric_term(square_error_p3.im);
 
   // Weighted distance with the energy term in the same product sum
   assign weight_inc_p0 = weighted_inc(weight_term_p0, weight_weight_p0, weight_energy_p0);

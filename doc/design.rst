@@ -205,18 +205,22 @@ fourth stage issues it as the next node, and the main lane computes the same
 metric again, which passes. With no level left, stage 1 ends. Neither the lane
 nor the end takes an issue slot, so an RE takes at most cap + 2 issue slots.
 
-The fourth stage holds at most one subtract ahead of each square. For the nearest point
-of a level on its own grid the subtract only touches the bits above the
-fraction, and the offsets of a head, of a prepared enumerator's nearest point
-and of a resume's parked point are formed from registers one or two stages
-earlier. An entry's and a head's offsets are squared apart and only the terms
-are selected, because the action that decides between them fans out widely in
-that stage. The sibling lane forms its candidates and their offsets in stage 1,
-from registers that the visit does not change there, so stage 2 compares only
-every row's head candidate with the best of the other enumerators beside the
-pick of the new head, and then selects. The R·X products of a centre take their coordinates and their row of
-R from registers that stage 3 fills, so no table sits in front of those
-multipliers either.
+The fourth stage holds at most one subtract ahead of each square. For the
+nearest point of a level on its own grid the subtract only touches the bits
+above the fraction, and the offsets of a head, of a prepared enumerator's
+nearest point and of a resume's parked point are formed from registers one or
+two stages earlier. Offsets are selected one stage after they are formed,
+because synthesis otherwise shares one subtract behind the selection. An
+entry's and a head's offsets are squared apart and only the terms are
+selected, because the action that decides between them fans out widely in
+that stage.
+
+The sibling lane forms its candidates and their offsets in stage 1, from
+registers that the visit does not change there, so stage 2 only compares every
+row's head candidate with the best of the other enumerators beside the pick of
+the new head, and then selects. The R·X products of a centre take their
+coordinates and their row of R from registers that stage 3 fills, so no table
+sits in front of those multipliers either.
 
 An engine runs each task as the detection chapter's budget table says, from
 the task's run, alphabets, S1 and u. A level with a single modulation on its

@@ -26,6 +26,7 @@ module dsd_engine
   ctx_t ring_q[STAGES];
   ctx_t ring_d[STAGES];
   ctx_state_e state_q[STAGES];
+  logic [MAX_LAYERS-1:0] kept_valid_q[STAGES];
   logic [1:0] id_q[STAGES];
   side_t side_q[STAGES];
   side_t side_d[STAGES];
@@ -35,6 +36,7 @@ module dsd_engine
     for (int p = 0; p < STAGES; p++) begin
       stage_ctx[p] = ring_q[p];
       stage_ctx[p].state = state_q[p];
+      stage_ctx[p].kept_valid = kept_valid_q[p];
       stage_ctx[p].id = id_q[p];
     end
   end
@@ -191,6 +193,27 @@ module dsd_engine
     return r;
   endfunction
 
+  // Second metric lane
+  logic [1:0][DIST_W-1:0] sibling_term;
+  logic [INC_W-1:0] sibling_inc;
+  logic [METRIC_W-1:0] sibling_metric;
+  logic [ENERGY_SUM_W-1:0] sibling_energy;
+
+  assign sibling_energy = point_energy(side_q[0].sibling.x,
+                                       alphabet_top(stage_ctx[0].re.alphabet[side_q[0].sibling.level]));
+
+  dsd_sibling_metric u_sibling (
+      .square_error_p3 (side_q[3].sibling.error),
+      .square_term_p3  (sibling_term),
+      .weight_term_p0  (side_q[0].sibling.term),
+      .weight_weight_p0(side_q[0].sibling.weight),
+      .weight_energy_p0(sibling_energy),
+      .weight_inc_p0   (sibling_inc),
+      .sum_parent_p1   (side_q[1].sibling.parent),
+      .sum_inc_p1      (side_q[1].sibling.inc),
+      .sum_metric_p1   (sibling_metric)
+  );
+
   // Stage 0: result hand-over, load, issue, order terms of the last entry
   ctx_t issue_ctx;
   side_t issue_side;
@@ -226,6 +249,7 @@ module dsd_engine
       c.re = slot_task_q;
       c.visits = slot_task_q.visits_start;
       c.have_leaf = 1'b0;
+      c.kept_valid = '0;
       c.s1_cap_hit = (slot_task_q.run == RUN_RESUME) && slot_task_q.resume_s1_cap_hit;
       c.s2_cap_hit = 1'b0;
       c.counter_beat_ml = 1'b0;
@@ -305,6 +329,10 @@ module dsd_engine
     issue_side.rank_order_err_hat = flip_order_err_hat;
     issue_side.rank.value = flip_value;
     issue_side.action = ACT_NONE;
+    issue_side.sibling = side_q[0].sibling;
+    issue_side.sibling.valid = side_q[0].sibling.valid
+        && ((stage_ctx[0].state == CTX_SEARCH) || (stage_ctx[0].state == CTX_PREP));
+    issue_side.sibling.inc = sibling_inc;
     if (prep_build) begin
       issue_side.prep_build = 1'b1;
       issue_side.map_product = map_product;
@@ -428,17 +456,46 @@ module dsd_engine
       .climb_ctx_out_p3  (s1_climb_ctx)
   );
 
-  assign ring_d[2] = head_ctx;
+  // The lane's metric is kept at the visited node's level, in time for the decision of
+  // the next visit
+  always_comb begin
+    ring_d[2] = head_ctx;
+    if (side_q[1].sibling.valid) begin
+      ring_d[2].kept_valid[side_q[1].sibling.level] = side_q[1].sibling.found;
+      ring_d[2].kept_metric[side_q[1].sibling.level] = sibling_metric;
+    end
+  end
+
   assign side_d[2] = head_side;
 
   // Stage 2: shifted centre and zigzags of the entered level, decisions
   logic [1:0][SCALED_W-1:0] zigzag_scaled;
+  zigzag_t zigzag_re;
+  zigzag_t zigzag_im;
   ctx_t s2_decide_ctx;
   side_t s2_decide_side;
 
+  // The entered level's zigzags, and the offset of its first node where that does not lie
+  // on its own grid: a prepared enumerator's nearest point, or a resume's parked point.
+  // Both are known from registers here.
   always_comb begin
+    point_t near;
+    logic [1:0][COORD_W-1:0] coord;
     decide_side_in = side_q[2];
     decide_side_in.entry_scaled = zigzag_scaled;
+    near.mod = side_q[2].entry_mod;
+    near.re = index_value(side_q[2].zz_re.index, side_q[2].entry_mod);
+    near.im = index_value(side_q[2].zz_im.index, side_q[2].entry_mod);
+    if (side_q[2].prep_build) begin
+      coord[0] = coord_of(near.re, near.mod, side_q[2].entry_grid);
+      coord[1] = coord_of(near.im, near.mod, side_q[2].entry_grid);
+    end else begin
+      decide_side_in.zz_re = zigzag_re;
+      decide_side_in.zz_im = zigzag_im;
+      coord = side_q[2].resume_coord;
+    end
+    decide_side_in.entry_error.re = centre_error(side_q[2].entry_centre.re, coord[0]);
+    decide_side_in.entry_error.im = centre_error(side_q[2].entry_centre.im, coord[1]);
     if (stage_ctx[2].state == CTX_ENTRY) begin
       decide_side_in.action = ACT_ENTER;
       decide_side_in.action_level = side_q[2].entry_level;
@@ -474,7 +531,7 @@ module dsd_engine
   // Stage 3: frontier of the entered level, next node
   frontier_t enter_front;
   point_t enter_nearest;
-  logic [DIST_W-1:0] next_dist;
+  logic [1:0][DIST_W-1:0] next_term;
   logic entry_resume;
   shift_t enter_shift;
   logic [1:0][COORD_W-1:0] enter_coord;
@@ -487,29 +544,32 @@ module dsd_engine
       .zigzag_centre_p2  (side_q[2].entry_centre),
       .zigzag_factor_p2  (side_q[2].entry_factor),
       .zigzag_scaled_p2  (zigzag_scaled),
+      .zigzag_mod_p2     (side_q[2].entry_mod),
+      .zigzag_re_p2      (zigzag_re),
+      .zigzag_im_p2      (zigzag_im),
       .map_product_p1    (side_q[1].map_product),
       .map_shift_p1      (side_q[1].entry_shift),
       .map_mod_p1        (side_q[1].entry_mod),
       .map_grid_p1       (side_q[1].entry_grid),
       .map_re_p1         (map_re),
       .map_im_p1         (map_im),
-      .term_centre_p3    (side_q[3].entry_centre),
       .term_scaled_p3    (side_q[3].entry_scaled),
       .term_prepared_p3  (side_q[3].prep_build),
       .term_prepared_shift_p3(side_q[3].entry_shift),
-      .term_prepared_re_p3(side_q[3].zz_re),
-      .term_prepared_im_p3(side_q[3].zz_im),
+      .term_zigzag_re_p3 (side_q[3].zz_re),
+      .term_zigzag_im_p3 (side_q[3].zz_im),
       .term_shift_p3     (enter_shift),
       .term_mod_p3       (side_q[3].entry_mod),
+      .term_centre_p3    (side_q[3].entry_centre),
       .term_grid_p3      (side_q[3].entry_grid),
-      .term_resume_p3    (entry_resume),
-      .term_resume_coord_p3(side_q[3].resume_coord),
+      .term_coord_p3     (entry_resume || side_q[3].prep_build),
+      .term_coord_error_p3(side_q[3].entry_error),
       .term_head_p3      (side_q[3].action == ACT_HEAD),
       .term_head_error_p3(side_q[3].error),
       .front_p3          (enter_front),
       .nearest_p3        (enter_nearest),
       .nearest_coord_p3  (enter_coord),
-      .next_dist_p3      (next_dist),
+      .next_term_p3      (next_term),
       .order_error_p3    (order_error),
       .order_error_p0    (side_q[0].order_error),
       .order_term_p0     (order_fill)
@@ -629,13 +689,14 @@ module dsd_engine
           : stage_ctx[3].re.rbar[rbar_index(ring_d[0].next_entry, LEVEL_W'(unsigned'(j)))];
     end
     if ((side_q[3].action == ACT_ENTER) || (side_q[3].action == ACT_HEAD)) begin
-      ring_d[0].next.distance = next_dist;
+      ring_d[0].next.term = next_term;
     end
   end
 
   always_comb begin
     side_d[0] = side_q[3];
     side_d[0].order_error = order_error;
+    side_d[0].sibling.term = sibling_term;
     if (side_fill == 2'd1) begin
       side_d[0].action = ACT_PREP;
     end else if (side_fill == 2'd2) begin
@@ -648,11 +709,13 @@ module dsd_engine
     if (!rst_n) begin
       for (int p = 0; p < STAGES; p++) begin
         state_q[p] <= CTX_IDLE;
+        kept_valid_q[p] <= '0;
         id_q[p] <= 2'(unsigned'(STAGES - p));
       end
     end else begin
       for (int p = 0; p < STAGES; p++) begin
         state_q[p] <= jp_flush ? CTX_IDLE : ring_d[p].state;
+        kept_valid_q[p] <= jp_flush ? '0 : ring_d[p].kept_valid;
         id_q[p] <= id_q[(p+STAGES-1)%STAGES];
       end
     end

@@ -106,7 +106,7 @@ package dsd_engine_pkg;
     logic [LEVEL_W-1:0]     level;
     point_t                 x;
     logic [WEIGHT_W-1:0]    weight;
-    logic [DIST_W-1:0]      distance;
+    logic [1:0][DIST_W-1:0] term;
     logic [METRIC_W-1:0]    parent;
     logic [METRIC_W-1:0]    diff;
     logic                   test;
@@ -137,6 +137,8 @@ package dsd_engine_pkg;
     logic [MAX_LAYERS-1:0][METRIC_W-1:0]              diff;
     logic                                             have_leaf;
     logic [METRIC_W-1:0]                              radius;
+    logic [MAX_LAYERS-1:0]                            kept_valid;
+    logic [MAX_LAYERS-1:0][METRIC_W-1:0]              kept_metric;
     point_t [MAX_LAYERS-1:0]                          best;
     centre_t [MAX_LAYERS-1:0]                         best_centre;
     shift_t [MAX_LAYERS-1:0]                          best_shift;
@@ -168,6 +170,37 @@ package dsd_engine_pkg;
     logic [Q_MAX-1:0][VALUE_W-1:0]      value;
   } rank_t;
 
+  // Look-ahead sibling of a stage-1 visit on its way through the second metric lane. The
+  // decision stage finds it, and the fields after that fill in over the next two stages,
+  // the last of them in the following pass.
+  typedef struct packed {
+    logic                    valid;
+    logic                    found;
+    logic [LEVEL_W-1:0]      level;
+    point_t                  x;
+    error_t                  error;
+    logic [WEIGHT_W-1:0]     weight;
+    logic [METRIC_W-1:0]     parent;
+    logic [1:0][DIST_W-1:0]  term;
+    logic [INC_W-1:0]        inc;
+  } sibling_t;
+
+  // What the second stage knows of the issuing level's next child before the new head is
+  // picked: the issuing enumerator's cell of every row after the pointer move, the
+  // offsets of its axis values, the heads of the level's enumerators with their offsets,
+  // and which of the other enumerators has the smallest head
+  typedef struct packed {
+    point_t [K_MAX-1:0]                 next;
+    logic [K_MAX-1:0][ROW_W-1:0]        next_col;
+    logic [1:0][K_MAX-1:0][ERR_W-1:0]   axis_error;
+    point_t [3:0]            head;
+    error_t [3:0]            head_error;
+    logic                    other_valid;
+    logic [1:0]              other;
+    logic [ORDER_DIST_W-1:0] other_order;
+    mod_e                    other_mod;
+  } ahead_t;
+
   // Side record that travels with a context through one pass
   typedef struct packed {
     logic                                   issue;
@@ -191,9 +224,11 @@ package dsd_engine_pkg;
     logic [1:0][SCALED_W-1:0]               entry_scaled;
     point_t                                 resume_point;
     logic [1:0][COORD_W-1:0]                resume_coord;
+    error_t                                 entry_error;
     zigzag_t                                zz_re;
     zigzag_t                                zz_im;
     error_t                                 error;
+    error_t [MAX_LAYERS-1:0]                head_error;
     logic [1:0][K_MAX-1:0][ORDER_ERR_W-1:0] order_error;
     logic [K_MAX-1:0][ORDER_DIST_W-1:0]     head_cand;
     logic [K_MAX-1:0]                       head_elig;
@@ -214,6 +249,8 @@ package dsd_engine_pkg;
     logic [Q_MAX/2-1:0][QIDX_W-1:0]         pair_index;
     logic [Q_MAX/2-1:0][ORDER_DIST_W-1:0]   pair_dist;
     logic [DELTA_W-1:0]                     gain;
+    ahead_t                                 ahead;
+    sibling_t                               sibling;
   } side_t;
 
   // Grid side and axis candidates of a modulation
@@ -241,11 +278,6 @@ package dsd_engine_pkg;
       {MOD_256QAM, MOD_64QAM}: return 15'd16287;
       default: return '0;
     endcase
-  endfunction
-
-  // Bank slot of a lower-order enumerator
-  function automatic logic [1:0] low_slot(input mod_e mod);
-    return (mod == MOD_256QAM) ? 2'd2 : 2'(mod);
   endfunction
 
   // More than one modulation in an alphabet
@@ -561,6 +593,25 @@ package dsd_engine_pkg;
     return (sum > (INC_W + 1)'(METRIC_MAX)) ? METRIC_MAX : sum[METRIC_W-1:0];
   endfunction
 
+  // Increment ((D·w) >> 7) + E of a node with axis terms t_re and t_im, for which
+  // D = min(t_re + t_im, 2^16 - 1). Each term is weighted on its own and the two products
+  // and the energy row are summed at once, so that no add sits in front of a multiply. A
+  // saturated D takes the increment of 2^16 - 1 instead.
+  function automatic logic [INC_W-1:0] weighted_inc(input logic [1:0][DIST_W-1:0] term,
+                                                    input logic [WEIGHT_W-1:0] weight,
+                                                    input logic [ENERGY_SUM_W-1:0] energy);
+    logic [DIST_W:0] term_sum;
+    logic [DIST_W+WEIGHT_W:0] energy_row;
+    logic [DIST_W+WEIGHT_W:0] weighted;
+    logic [DIST_W+WEIGHT_W:0] saturated;
+    term_sum = {1'b0, term[0]} + {1'b0, term[1]};
+    energy_row = (DIST_W + WEIGHT_W + 1)'(energy) << WEIGHT_FRAC;
+    weighted = (DIST_W + WEIGHT_W + 1)'(term[0]) * (DIST_W + WEIGHT_W + 1)'(weight)
+        + (DIST_W + WEIGHT_W + 1)'(term[1]) * (DIST_W + WEIGHT_W + 1)'(weight) + energy_row;
+    saturated = (DIST_W + WEIGHT_W + 1)'(DIST_MAX) * (DIST_W + WEIGHT_W + 1)'(weight) + energy_row;
+    return INC_W'((term_sum[DIST_W] ? saturated : weighted) >> WEIGHT_FRAC);
+  endfunction
+
   function automatic logic [DIST_W-1:0] dist_sum(input logic [DIST_W-1:0] a,
                                                  input logic [DIST_W-1:0] b);
     logic [DIST_W:0] sum;
@@ -624,10 +675,16 @@ package dsd_engine_pkg;
   function automatic frontier_t enum_get(input ctx_t c, input logic [LEVEL_W-1:0] level,
                                          input mod_e mod);
     // verilator lint_on UNUSEDSIGNAL
+    frontier_t [LOW_SLOTS-1:0] low;
     if (mod == c.front[level].mod) begin
       return c.front[level];
     end
-    return c.bank[c.re.level_index[level]][low_slot(mod)];
+    low = c.bank[c.re.level_index[level]];
+    case (mod)
+      MOD_QPSK:  return low[0];
+      MOD_16QAM: return low[1];
+      default:   return low[2];
+    endcase
   endfunction
 
   function automatic ctx_t enum_put(input ctx_t c, input logic [LEVEL_W-1:0] level, input mod_e mod,
@@ -637,7 +694,11 @@ package dsd_engine_pkg;
     if (mod == c.front[level].mod) begin
       d.front[level] = front;
     end else begin
-      d.bank[c.re.level_index[level]][low_slot(mod)] = front;
+      case (mod)
+        MOD_QPSK:  d.bank[c.re.level_index[level]][0] = front;
+        MOD_16QAM: d.bank[c.re.level_index[level]][1] = front;
+        default:   d.bank[c.re.level_index[level]][2] = front;
+      endcase
     end
     return d;
   endfunction

@@ -12,6 +12,9 @@ module dsd_node_entry
     input  centre_t                zigzag_centre_p2,
     input  logic    [FACTOR_W-1:0] zigzag_factor_p2,
     output logic    [1:0][SCALED_W-1:0] zigzag_scaled_p2,
+    input  mod_e                   zigzag_mod_p2,
+    output zigzag_t                zigzag_re_p2,
+    output zigzag_t                zigzag_im_p2,
 
     input  logic    [1:0][MAP_W-1:0] map_product_p1,
     input  shift_t                   map_shift_p1,
@@ -20,23 +23,23 @@ module dsd_node_entry
     output zigzag_t                  map_re_p1,
     output zigzag_t                  map_im_p1,
 
-    input  centre_t                                      term_centre_p3,
     input  logic      [1:0][SCALED_W-1:0]                term_scaled_p3,
     input  logic                                         term_prepared_p3,
     input  shift_t                                       term_prepared_shift_p3,
-    input  zigzag_t                                      term_prepared_re_p3,
-    input  zigzag_t                                      term_prepared_im_p3,
+    input  zigzag_t                                      term_zigzag_re_p3,
+    input  zigzag_t                                      term_zigzag_im_p3,
     output shift_t                                       term_shift_p3,
     input  mod_e                                         term_mod_p3,
+    input  centre_t                                      term_centre_p3,
     input  mod_e                                         term_grid_p3,
-    input  logic                                         term_resume_p3,
-    input  logic      [1:0][COORD_W-1:0]                 term_resume_coord_p3,
+    input  logic                                         term_coord_p3,
+    input  error_t                                       term_coord_error_p3,
     input  logic                                         term_head_p3,
     input  error_t                                       term_head_error_p3,
     output frontier_t                                    front_p3,
     output point_t                                       nearest_p3,
     output logic      [1:0][COORD_W-1:0]                 nearest_coord_p3,
-    output logic      [DIST_W-1:0]                       next_dist_p3,
+    output logic      [1:0][DIST_W-1:0]                  next_term_p3,
     output logic      [1:0][ K_MAX-1:0][ORDER_ERR_W-1:0] order_error_p3,
 
     input  logic [1:0][K_MAX-1:0][ORDER_ERR_W-1:0] order_error_p0,
@@ -159,6 +162,8 @@ module dsd_node_entry
   assign product_im_p2 = product_of(zigzag_centre_p2.im, zigzag_factor_p2);
   assign zigzag_scaled_p2[0] = product_re_p2[PRODUCT_W-1:FACTOR_FRAC];
   assign zigzag_scaled_p2[1] = product_im_p2[PRODUCT_W-1:FACTOR_FRAC];
+  assign zigzag_re_p2 = axis_zigzag(zigzag_scaled_p2[0][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
+  assign zigzag_im_p2 = axis_zigzag(zigzag_scaled_p2[1][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
 
   // Zigzag of a lower-order modulation: the nearest index from c'_m in the same way, and
   // the first direction from c' against the index's coordinate
@@ -184,15 +189,13 @@ module dsd_node_entry
   zigzag_t term_im_p3;
 
   always_comb begin
+    term_re_p3 = term_zigzag_re_p3;
+    term_im_p3 = term_zigzag_im_p3;
     if (term_prepared_p3) begin
       term_shift_p3 = term_prepared_shift_p3;
-      term_re_p3 = term_prepared_re_p3;
-      term_im_p3 = term_prepared_im_p3;
     end else begin
       term_shift_p3.re = shift_of(term_scaled_p3[0]);
       term_shift_p3.im = shift_of(term_scaled_p3[1]);
-      term_re_p3 = axis_zigzag(term_scaled_p3[0][SCALED_W-1:COORD_FRAC], term_mod_p3);
-      term_im_p3 = axis_zigzag(term_scaled_p3[1][SCALED_W-1:COORD_FRAC], term_mod_p3);
     end
   end
 
@@ -225,25 +228,31 @@ module dsd_node_entry
     end
   end
 
-  // Distance D of the next node: the nearest point of an entered level, the parked point of
-  // a resume, or a head. Both squares and their saturated sum stay in this stage, so the
-  // first stage has a single product.
-  error_t next_error;
-  logic [1:0][DIST_W-1:0] next_term;
+  // Axis terms of the next node: the nearest point of an entered level, or the parked point
+  // of a resume, the nearest point of a prepared enumerator or a head, whose offsets the
+  // last two stages formed. A nearest point on
+  // the level's own grid only subtracts from the upper bits of the centre. The terms are
+  // summed inside the next stage's product, so this stage holds one subtract and one
+  // square. An entry and a head are squared apart and only the terms are selected,
+  // because the action that selects them has a large fan-out in this stage.
+  error_t entry_error_p3;
+  logic [1:0][DIST_W-1:0] head_term_p3;
+  logic [1:0][DIST_W-1:0] entry_term_p3;
 
   always_comb begin
-    if (term_head_p3) begin
-      next_error = term_head_error_p3;
-    end else if (term_resume_p3) begin
-      next_error.re = centre_error(term_centre_p3.re, term_resume_coord_p3[0]);
-      next_error.im = centre_error(term_centre_p3.im, term_resume_coord_p3[1]);
+    if (term_coord_p3) begin
+      entry_error_p3 = term_coord_error_p3;
     end else begin
-      next_error.re = point_error(term_centre_p3.re, nearest_p3.re, nearest_p3.mod, term_grid_p3);
-      next_error.im = point_error(term_centre_p3.im, nearest_p3.im, nearest_p3.mod, term_grid_p3);
+      entry_error_p3.re = point_error(term_centre_p3.re, nearest_p3.re, nearest_p3.mod,
+                                      nearest_p3.mod);
+      entry_error_p3.im = point_error(term_centre_p3.im, nearest_p3.im, nearest_p3.mod,
+                                      nearest_p3.mod);
     end
-    next_term[0] = metric_term(next_error.re);
-    next_term[1] = metric_term(next_error.im);
-    next_dist_p3 = dist_sum(next_term[0], next_term[1]);
+    head_term_p3[0] = metric_term(term_head_error_p3.re);
+    head_term_p3[1] = metric_term(term_head_error_p3.im);
+    entry_term_p3[0] = metric_term(entry_error_p3.re);
+    entry_term_p3[1] = metric_term(entry_error_p3.im);
+    next_term_p3 = term_head_p3 ? head_term_p3 : entry_term_p3;
   end
 
   // Order terms of the frontier entered in the last pass

@@ -1,8 +1,9 @@
 // Stage 1: depth-first Schnorr-Euchner search with radius reduction and a visit cap.
 // After a head is issued its level moves the row pointer on, and the next head is the
-// eligible row with the smallest order distance D' (the K×K staircase). The third stage
-// decides between a descent, a climb to the lowest ancestor with a head left, and the end
-// of the stage, records the best leaf, and forms the next head's offset from its centre.
+// eligible row with the smallest order distance D' (the K×K staircase). That head is the
+// visit's look-ahead sibling, which the third stage sends down the second metric lane.
+// The third stage also decides between a descent, a climb to the lowest level above whose
+// kept sibling lies below the radius, and the end of the stage, and records the best leaf.
 // The fourth stage turns a climb into the next node.
 module dsd_s1_engine
   import dsd_pkg::*;
@@ -25,6 +26,22 @@ module dsd_s1_engine
     output ctx_t  climb_ctx_out_p3
 );
 
+  // Offset of a level's head from the level's centre
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic error_t head_error(input ctx_t c, input logic [LEVEL_W-1:0] level);
+    frontier_t front;
+    // verilator lint_on UNUSEDSIGNAL
+    error_t error;
+    mod_e grid;
+    front = enum_get(c, level, c.lead[level].mod);
+    grid = c.re.level_mod[level];
+    error.re = point_error(c.centre[level].re, $signed(front.axis_re[front.head_row]), front.mod,
+                           grid);
+    error.im = point_error(c.centre[level].im, $signed(front.axis_im[front.head_col]), front.mod,
+                           grid);
+    return error;
+  endfunction
+
   // Row pointers and head candidates of the enumerator that issued, or of one that a
   // preparation pass has just filled
   always_comb begin
@@ -44,6 +61,13 @@ module dsd_s1_engine
     end
     head_side_out_p1.update_level = level;
     head_side_out_p1.update_mod = mod;
+    head_side_out_p1.ahead = ahead_of(head_ctx_p1, level, front);
+
+    // Offsets of every level's head, for the decision to select once it has picked a level
+    // to climb to. Only the issuing level's pointers move in this stage, not its head.
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      head_side_out_p1.head_error[l] = head_error(head_ctx_p1, LEVEL_W'(unsigned'(l)));
+    end
     for (int i = 0; i < K_MAX; i++) begin
       logic [PTR_W-1:0] col;
       col = front.ptr[i];
@@ -74,20 +98,72 @@ module dsd_s1_engine
     return {a_high, r_high};
   endfunction
 
-  // Offset of a level's head from the level's centre
+  // The issuing level's candidates for its next child: every row's cell of the issuing
+  // enumerator after the pointer move, and the smallest head of the level's other
+  // candidate enumerators (the lower-order modulation on a tie), with their offsets. The
+  // decision stage then only compares the new head with that best and selects. Offsets
+  // are formed for every axis value and every head and selected only in the next stage:
+  // selected here, synthesis shares one subtract behind the selection.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic error_t head_error(input ctx_t c, input logic [LEVEL_W-1:0] level);
-    frontier_t front;
+  function automatic ahead_t ahead_of(input ctx_t c, input logic [LEVEL_W-1:0] level,
+                                      input frontier_t issued);
+    frontier_t own;
+    frontier_t [LOW_SLOTS-1:0] low;
     // verilator lint_on UNUSEDSIGNAL
-    error_t error;
+    ahead_t a;
+    logic [CAND_W-1:0] alphabet;
+    logic multi;
     mod_e grid;
-    front = enum_get(c, level, c.lead[level].mod);
+    centre_t centre;
+    logic [3:0] valid;
+    logic [3:0][ORDER_DIST_W-1:0] order;
+    logic [1:0] pair_low;
+    logic [1:0] pair_high;
+    logic [1:0] best;
+    own = c.front[level];
+    low = c.bank[c.re.level_index[level]];
+    alphabet = c.re.alphabet[level];
+    multi = alphabet_multi(alphabet);
     grid = c.re.level_mod[level];
-    error.re = point_error(c.centre[level].re, $signed(front.axis_re[front.head_row]), front.mod,
-                           grid);
-    error.im = point_error(c.centre[level].im, $signed(front.axis_im[front.head_col]), front.mod,
-                           grid);
-    return error;
+    centre = c.centre[level];
+
+    for (int m = 0; m < 4; m++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      frontier_t f;
+      // verilator lint_on UNUSEDSIGNAL
+      mod_e mod;
+      logic listed;
+      f = (m == 3) ? own : low[m];
+      mod = (m == 3) ? own.mod : mod_e'(m);
+      listed = (m == 3) || (alphabet[m] && (mod != own.mod));
+      valid[m] = multi && listed && f.head_valid && (mod != issued.mod);
+      order[m] = f.head_dist;
+      a.head[m].mod = f.mod;
+      a.head[m].re = $signed(f.axis_re[f.head_row]);
+      a.head[m].im = $signed(f.axis_im[f.head_col]);
+      a.head_error[m].re = point_error(centre.re, a.head[m].re, f.mod, grid);
+      a.head_error[m].im = point_error(centre.im, a.head[m].im, f.mod, grid);
+    end
+    pair_low = (valid[0] && (!valid[1] || (order[0] <= order[1]))) ? 2'd0 : 2'd1;
+    pair_high = (valid[2] && (!valid[3] || (order[2] <= order[3]))) ? 2'd2 : 2'd3;
+    best = ((valid[0] || valid[1]) && (!(valid[2] || valid[3]) || (order[pair_low] <= order[pair_high])))
+        ? pair_low : pair_high;
+    a.other_valid = |valid;
+    a.other = best;
+    a.other_order = order[best];
+    a.other_mod = (best == 2'd3) ? own.mod : mod_e'(best);
+
+    for (int i = 0; i < K_MAX; i++) begin
+      a.next_col[i] = issued.ptr[i][ROW_W-1:0];
+      a.next[i].mod = issued.mod;
+      a.next[i].re = $signed(issued.axis_re[i]);
+      a.next[i].im = $signed(issued.axis_im[a.next_col[i]]);
+      a.axis_error[0][i] = $unsigned(point_error(centre.re, $signed(issued.axis_re[i]),
+                                                 issued.mod, grid));
+      a.axis_error[1][i] = $unsigned(point_error(centre.im, $signed(issued.axis_im[i]),
+                                                 issued.mod, grid));
+    end
+    return a;
   endfunction
 
   // Decision after the radius test
@@ -108,6 +184,10 @@ module dsd_s1_engine
     logic found;
     logic [LEVEL_W-1:0] head_level;
     frontier_t front;
+    logic [ROW_W-1:0] pick;
+    logic [K_MAX-1:0] wins;
+    logic sibling_new;
+    logic sibling_found;
     c = decide_ctx_p2;
     s = decide_side_p2;
     k = s.node.level;
@@ -135,11 +215,33 @@ module dsd_s1_engine
       s.update = 1'b1;
     end
 
+    // Look-ahead sibling of a stage-1 visit above the leaf
+    pick = row[ROW_W-1:0];
+    for (int i = 0; i < K_MAX; i++) begin
+      wins[i] = !s.ahead.other_valid || (s.head_cand[i] < s.ahead.other_order)
+          || ((s.head_cand[i] == s.ahead.other_order) && (s.node.x.mod < s.ahead.other_mod));
+    end
+    sibling_new = row[ROW_W] && wins[pick];
+    sibling_found = row[ROW_W] || s.ahead.other_valid;
+    s.sibling = '0;
+    s.sibling.valid = (c.state == CTX_SEARCH) && s.issue && (k != '0) && !resume;
+    s.sibling.found = sibling_found;
+    s.sibling.level = k;
+    s.sibling.x = sibling_new ? s.ahead.next[pick] : s.ahead.head[s.ahead.other];
+    if (sibling_new) begin
+      s.sibling.error.re = $signed(s.ahead.axis_error[0][pick]);
+      s.sibling.error.im = $signed(s.ahead.axis_error[1][s.ahead.next_col[pick]]);
+    end else begin
+      s.sibling.error = s.ahead.head_error[s.ahead.other];
+    end
+    s.sibling.weight = c.re.weight[k];
+    s.sibling.parent = s.node.parent;
+
     // First child of a prepared level, taken like a climb
     if ((c.state == CTX_PREP) && c.prep_select) begin
       s.action = ACT_HEAD;
       s.action_level = c.prep_level;
-      s.error = head_error(decide_ctx_p2, c.prep_level);
+      s.error = s.head_error[c.prep_level];
     end
 
     if ((c.state == CTX_SEARCH) && s.issue) begin
@@ -180,16 +282,18 @@ module dsd_s1_engine
         end
       end
 
-      // The climb target lies above k, so the heads read here are those of the record as
-      // it arrived, which keeps this stage's new head of level k off the path.
+      // The climb goes to the lowest level above k whose kept sibling is valid and below
+      // the radius, which a leaf of this pass has already lowered. That sibling is the
+      // level's head, so the heads read here are those of the record as it arrived, which
+      // keeps this stage's new head of level k off the path.
       if (climb) begin
         if (capped) begin
           stop = 1'b1;
           c.s1_cap_hit = 1'b1;
         end else begin
           for (int l = MAX_LAYERS - 1; l >= 1; l--) begin
-            if (live[l] && (3'(unsigned'(l)) >= target)
-                && decide_ctx_p2.lead[l].valid) begin
+            if ((3'(unsigned'(l)) >= target) && decide_ctx_p2.kept_valid[l]
+                && (decide_ctx_p2.kept_metric[l] < c.radius)) begin
               found = 1'b1;
               head_level = LEVEL_W'(unsigned'(l));
             end
@@ -197,7 +301,8 @@ module dsd_s1_engine
           if (found) begin
             s.action = ACT_HEAD;
             s.action_level = head_level;
-            s.error = head_error(decide_ctx_p2, head_level);
+            s.error = s.head_error[head_level];
+            c.kept_valid[head_level] = 1'b0;
           end else begin
             stop = 1'b1;
           end

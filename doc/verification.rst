@@ -252,10 +252,10 @@ Point                       Observed (checker: expression)                      
 ``held_released``           dispatcher: a released RE taken from the store        ``intf_basic``,
                                                                                   ``intf_abort_full``
 ``counter_saturated``       health: a counter at 2^HEALTH_COUNT_W - 1             ``counters_sat``
-``s1_climb_levels``         engine: a stage-1 decision that climbs more than one  engine checker, with the
-                            level                                                 new stage-1 rule
-``s1_stale_sibling``        engine: a kept sibling that fails the radius when the engine checker, with the
-                            climb reads it                                        new stage-1 rule
+``s1_climb_levels``         engine: a stage-1 decision that climbs more than one  ``random_caps``,
+                            level                                                 ``engine``
+``s1_stale_sibling``        engine: a kept sibling that fails the radius when the ``random_caps``,
+                            climb reads it                                        ``engine``
 =========================== ===================================================== ========================
 
 The block holds RREADY and BREADY of its AXI4 master high outside reset in

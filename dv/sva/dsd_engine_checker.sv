@@ -1,4 +1,6 @@
 // Assertions for dsd_engine
+`include "dsd_cover.svh"
+
 module dsd_engine_checker
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
@@ -263,34 +265,8 @@ module dsd_engine_checker
 
   // Climbs over two or more levels, and climbs past a valid kept sibling at or above the
   // radius
-  int climb_far_hits;
-  int climb_stale_hits;
-
-  cover_climb_two_levels :
-  cover property (@(posedge clk) disable iff (!rst_n || jp_flush)
-      climb && climb_far);
-
-  cover_climb_past_stale :
-  cover property (@(posedge clk) disable iff (!rst_n || jp_flush) climb && climb_stale);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      climb_far_hits   <= 0;
-      climb_stale_hits <= 0;
-    end else if (!jp_flush) begin
-      if (climb && climb_far) begin
-        climb_far_hits <= climb_far_hits + 1;
-      end
-      if (climb && climb_stale) begin
-        climb_stale_hits <= climb_stale_hits + 1;
-      end
-    end
-  end
-
-  final begin
-    $display("dsd_engine_checker: %m climbs over two or more levels %0d, past a stale kept sibling %0d",
-             climb_far_hits, climb_stale_hits);
-  end
+  `DSD_COVER(s1_climb_levels, !jp_flush && climb && climb_far)
+  `DSD_COVER(s1_stale_sibling, !jp_flush && climb && climb_stale)
 
   // One result per accepted task, within the task's cap, and for an extended run exactly
   // one park record and no result

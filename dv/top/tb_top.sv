@@ -777,7 +777,8 @@ module tb_top #(
         end
         foreach (plain_random_stalls[i]) names.push_back(plain_random_stalls[i]);
       end
-      "random_caps": names = '{"s1_cap_end", "lmax_prune", "counter_below_s1", "llr_saturation"};
+      "random_caps": names = '{"s1_cap_end", "lmax_prune", "counter_below_s1", "llr_saturation",
+                               "s1_climb_levels", "s1_stale_sibling"};
       "t1_eq_nt": names = '{"cap_first_descent", "s1_cap_end"};
       "zero_column": names = '{"zero_column", "erase_ill_cond"};
       "tiny_column": names = '{"erase_ill_cond", "erase_numeric"};

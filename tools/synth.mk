@@ -39,7 +39,7 @@ define synth_run
 	@echo "synth: $(1) -> $(4)"
 	@SYNTH_LIBS="$(SYNTH_SLOW_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_DEFINES="$(SYNTH_DEFINES)" \
-	  SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES="$(SYNTH_STAGES)" \
 	  $(SYNTH) tools/synth.tcl $(1) $(4) $(3) $(2) > $(4)/synth.log 2>&1 \
 	  || { grep -E "ERROR|Error" $(4)/synth.log | head -20; exit 1; }
 	@grep -E "\[FLOW-04[02]\]" $(4)/synth.log | sed 's/^Note: /estimate        /' >> $(4)/summary.txt || true

@@ -65,7 +65,14 @@ read_rtl {*}$options {*}$files
 set_design_rules -same_polarity
 set_thread_count [expr {[setting SYNTH_THREADS] ne "" ? [setting SYNTH_THREADS] : 1}]
 read_sdc $sdc
-synthesize
+
+# Inner stages guide the equivalence checker; they do not change the netlist
+set stages [setting SYNTH_STAGES]
+if {$stages ne ""} {
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # Reports
 file mkdir $out

@@ -10,6 +10,12 @@ if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$folder/in/ref.found"; the
   golden_x=dont_care
 fi
 
+# The engine's parts have no clock
+clock="clock: ['clk']"
+if ! grep -q '^  input clk;' "$folder/in/ref.v"; then
+  clock=""
+fi
+
 libs=""
 for lib in $LIBS; do
   libs="$libs${libs:+, }'$lib'"
@@ -25,7 +31,7 @@ liberty_files: [$libs]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
-clock: ['clk']
+$clock
 hints: ['in/stages']
 budget_wall_s: $BUDGET
 report_json: 'report.json'

@@ -48,6 +48,7 @@ pnr-unit:
 	@$(MAKE) --no-print-directory pnr-eq-unit UNIT=$(UNIT)
 
 # Synthesis with the inner stages that guide the equivalence check
+pnr-synth: SYNTH_STAGES = $(call pnr_dir,$(UNIT))/synth/stages
 pnr-synth:
 	$(call synth_run,$(UNIT),$(RTL_LIST),$(call unit_sdc,$(UNIT)),$(call pnr_dir,$(UNIT))/synth)
 

@@ -1,0 +1,38 @@
+# Layout of one unit from its synthesized netlist. The caller gives
+# DESIGN_NAME and SYNTH_NETLIST_FILES.
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))dsd_pnr.sdc
+
+# Macros that the RAM wrappers can pick. Their Liberty files have one corner,
+# which serves at both.
+pnr_macros = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 \
+  fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(pnr_macros),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(pnr_macros),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 4 4
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
+
+# The wrappers tie every write-mask pin high. With a tie cell beside each pin
+# the pin columns were too crowded to route, so the ties are placed away.
+export TIE_SEPARATION = 6
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY_LB_ADDON ?= 0.10
+
+# Repair every end, with a small margin for hold at the fast corner
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN ?= 10
+
+# Slack, wiring and DRC figures of both corners for the report
+export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

@@ -5,20 +5,32 @@ PNR_BUILD ?= $(or $(BUILD),build)/pnr
 PNR_CONFIG ?= syn/pnr/config.mk
 PNR_REPORT ?= syn/pnr/pnr_report.py
 PNR_CORES ?= 4
+PNR_CELL_LIMIT ?= 40000
 EQ_BUDGET_S ?= 3600
 
-# Units laid out whole, and the engine's parts (the engine alone is past the
-# cell limit of a whole layout)
-PNR_UNITS ?= dsd_regs dsd_job_proc dsd_input_buf dsd_qr dsd_rotate dsd_dispatch \
-  dsd_llr dsd_classifier dsd_rob dsd_packer dsd_health
+# Units laid out whole, and the parts of those past the 40,000-cell limit of
+# a whole layout: the QR unit by its frames, and the engine by its four
+# combinational parts, which are timed from port to port on a virtual clock.
+# dsd_rotate is past the limit too, but has neither parts nor a size
+# parameter, so it has no layout here.
+PNR_UNITS ?= dsd_regs dsd_job_proc dsd_input_buf dsd_dispatch dsd_llr \
+  dsd_classifier dsd_rob dsd_packer dsd_health
+PNR_QR_PARTS ?= dsd_qr_scale dsd_qr_gram \
+  $(foreach level,0 1 2 3,dsd_qr_solve@LEVEL=$(level) dsd_qr_update@LEVEL=$(level))
 PNR_ENGINE_PARTS ?= dsd_node_metric dsd_s1_engine dsd_s2_engine dsd_node_entry
-UNITS ?= $(PNR_UNITS) $(PNR_ENGINE_PARTS)
+UNITS ?= $(PNR_UNITS) $(PNR_QR_PARTS) $(PNR_ENGINE_PARTS)
 
-# Per-unit settings, if any, as NAME=value words for the flow
+# Further settings for the flow, as NAME=value words
 PNR_SETTINGS ?=
 
-pnr_dir = $(PNR_BUILD)/$(1)
-pnr_results = $(PNR_BUILD)/$(1)/flow/results/asap7/$(1)/base
+# A unit is a module, or module@NAME=value for a part that takes a parameter
+# (dsd_qr_solve@LEVEL=2 is built in build/pnr/dsd_qr_solve_LEVEL2)
+unit_module = $(firstword $(subst @, ,$(1)))
+unit_params = $(wordlist 2,$(words $(subst @, ,$(1))),$(subst @, ,$(1)))
+unit_folder = $(subst =,,$(subst @,_,$(1)))
+pnr_dir = $(PNR_BUILD)/$(call unit_folder,$(1))
+pnr_results = $(call pnr_dir,$(1))/flow/results/asap7/$(call unit_module,$(1))/base
+MODULE = $(call unit_module,$(UNIT))
 
 .PHONY: pnr pnr-eq pnr-unit pnr-synth pnr-layout pnr-eq-unit pnr-report
 
@@ -44,13 +56,17 @@ pnr-unit:
 	@rm -rf $(call pnr_dir,$(UNIT))
 	@mkdir -p $(call pnr_dir,$(UNIT))
 	@$(MAKE) --no-print-directory pnr-synth UNIT=$(UNIT)
+	@cells=$$(awk '$$1 == "cells" {print $$2}' $(call pnr_dir,$(UNIT))/synth/summary.txt); \
+	test "$$cells" -le $(PNR_CELL_LIMIT) || \
+	  { echo "layout $(UNIT): $$cells cells, past the limit of $(PNR_CELL_LIMIT)"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	@$(MAKE) --no-print-directory pnr-eq-unit UNIT=$(UNIT)
 
 # Synthesis with the inner stages that guide the equivalence check
 pnr-synth: SYNTH_STAGES = $(call pnr_dir,$(UNIT))/synth/stages
+pnr-synth: SYNTH_PARAMS = $(call unit_params,$(UNIT))
 pnr-synth:
-	$(call synth_run,$(UNIT),$(RTL_LIST),$(call unit_sdc,$(UNIT)),$(call pnr_dir,$(UNIT))/synth)
+	$(call synth_run,$(MODULE),$(RTL_LIST),$(call unit_sdc,$(MODULE)),$(call pnr_dir,$(UNIT))/synth)
 
 # The stock flow on the synthesized netlist; its own targets redo every stage
 pnr-layout:
@@ -59,9 +75,9 @@ pnr-layout:
 	@echo "layout: $(UNIT) -> $(call pnr_dir,$(UNIT))/flow"
 	@start=$$(date +%s); \
 	cd $(call pnr_dir,$(UNIT))/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(UNIT) \
-	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$(UNIT))/synth/$(UNIT).v) \
-	  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) $(PNR_SETTINGS) $(PNR_SETTINGS_$(UNIT)) \
+	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(MODULE) \
+	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_dir,$(UNIT))/synth/$(MODULE).v) \
+	  OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) $(PNR_SETTINGS) \
 	  > layout.log 2>&1; \
 	status=$$?; echo "layout $$(( $$(date +%s) - start )) s exit $$status" > ../layout.status; \
 	cat ../layout.status; exit $$status
@@ -77,12 +93,12 @@ pnr-eq-unit:
 	    cat $(call pnr_dir,$(UNIT))/eq/status; exit 1; }
 	@cp $(call pnr_results,$(UNIT))/6_final.v $(call pnr_dir,$(UNIT))/eq/in/net.v
 	@cp -r $(call pnr_dir,$(UNIT))/synth/stages $(call pnr_dir,$(UNIT))/eq/in/stages
-	@$(SYNTH) ref --top $(UNIT) $(addprefix --lib ,$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)) \
-	  $(addprefix -D ,$(SYNTH_DEFINES)) --findings $(call pnr_dir,$(UNIT))/eq/in/ref.found \
+	@$(SYNTH) ref --top $(MODULE) $(addprefix --lib ,$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)) \
+	  $(addprefix -D ,$(SYNTH_DEFINES)) $(addprefix -G ,$(call unit_params,$(UNIT))) --findings $(call pnr_dir,$(UNIT))/eq/in/ref.found \
 	  -o $(call pnr_dir,$(UNIT))/eq/in/ref.v -f $(RTL_LIST) > $(call pnr_dir,$(UNIT))/eq/ref.log 2>&1 \
 	  || { echo "equivalence not run, no reference" > $(call pnr_dir,$(UNIT))/eq/status; \
 	       cat $(call pnr_dir,$(UNIT))/eq/status; exit 1; }
-	@UNIT=$(UNIT) LIBS="$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)" BUDGET=$(EQ_BUDGET_S) \
+	@UNIT=$(MODULE) LIBS="$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)" BUDGET=$(EQ_BUDGET_S) \
 	  sh tools/eq_job.sh $(call pnr_dir,$(UNIT))/eq
 	@start=$$(date +%s); \
 	cd $(call pnr_dir,$(UNIT))/eq && $(EQCHECK) --config job.yaml > eq.log 2>&1; \

@@ -74,9 +74,11 @@ def read_status(path, pattern):
     return match.groups()
 
 
+# A part built with a parameter is named module@NAME=value
 def check_unit(build, unit):
-    folder = build / unit
-    reports = folder / "flow" / "reports" / "asap7" / unit / "base"
+    module = unit.split("@")[0]
+    folder = build / unit.replace("@", "_").replace("=", "")
+    reports = folder / "flow" / "reports" / "asap7" / module / "base"
     faults = []
 
     seconds, status = read_status(folder / "layout.status", LAYOUT)
@@ -85,7 +87,7 @@ def check_unit(build, unit):
         faults.append(f"layout exit {status}")
     figures = read_signoff(reports / "6_signoff.rpt")
     drc = count_drc(reports / "5_route_drc.rpt")
-    logs = folder / "flow" / "logs" / "asap7" / unit / "base"
+    logs = folder / "flow" / "logs" / "asap7" / module / "base"
     router_drc = count_router_drc(logs / "5_2_route.log")
     if router_drc != drc:
         faults.append(f"router counted {router_drc} violations, its list {drc}")
@@ -110,7 +112,7 @@ def check_unit(build, unit):
         for corner in CORNERS
     )
     line = (
-        f"{unit:16s} cells {figures['cells']:6d}  {slacks} ps  DRC {drc}  "
+        f"{unit:22s} cells {figures['cells']:6d}  {slacks} ps  DRC {drc}  "
         f"unrouted {figures['unrouted']}  equivalence {verdict}  wall {wall} s"
     )
     return line, faults
@@ -127,9 +129,9 @@ def main():
         try:
             line, faults = check_unit(args.build, unit)
         except Fault as fault:
-            line, faults = f"{unit:16s} no figures", [str(fault)]
+            line, faults = f"{unit:22s} no figures", [str(fault)]
         except (OSError, ValueError) as error:
-            line, faults = f"{unit:16s} no figures", [f"unreadable report: {error}"]
+            line, faults = f"{unit:22s} no figures", [f"unreadable report: {error}"]
         if faults:
             failed += 1
             print(f"FAIL {line}  ({'; '.join(faults)})")

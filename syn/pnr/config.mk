@@ -26,9 +26,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
+# Floorplan. The register file has over 1,200 ports on a small die, so
+# pins may take every track of the edge.
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.10
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Repair every end, with a small margin for hold at the fast corner
 export TNS_END_PERCENT = 100

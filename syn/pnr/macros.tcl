@@ -1,10 +1,8 @@
 # Macro floorplan: rows from the lower left corner of the core
 
 # Every macro keeps the orientation of its LEF (R0), so its pins on the left
-# edge face a free channel. Flipped macros, as the automatic placer left them,
-# kept hundreds of spacing faults between the pins and the macro's own M4
-# supply rails. Rows start on a multiple of 2.16 um, which puts the pins on
-# the M4 tracks and the macro on the rows.
+# edge face a channel of its own. Rows start on a multiple of 2.16 um, which
+# puts the pins on the M4 tracks and the macro on the rows.
 set channel 8.0
 set row_step 2.16
 set site_step 0.054
@@ -46,6 +44,7 @@ foreach entry [lsort -index 0 $macros] {
   odb::dbObstruction_create $block $m5 \
     [expr {round(($x - 0.1) * $dbu)}] [expr {round($y * $dbu)}] \
     [expr {round(($x + 0.2) * $dbu)}] [expr {round(($y + $height) * $dbu)}]
+
   set x [expr {$x + $width + $channel}]
   set row_height [expr {max($row_height, $height)}]
 }

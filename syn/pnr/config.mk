@@ -32,6 +32,17 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.10
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Units with wide ports need more of the die's edge than one layer pair of
+# a die at the usual utilisation gives: the LLR unit takes the results of
+# all 16 engines (10,068 ports), and the QR frames pass the whole group state
+# (over 8,000).
+pnr_wide_ports = dsd_llr dsd_qr_scale dsd_qr_gram dsd_qr_solve dsd_qr_update
+ifneq ($(filter $(DESIGN_NAME),$(pnr_wide_ports)),)
+export CORE_UTILIZATION = 30
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
 # Repair every end, with a small margin for hold at the fast corner
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 10

@@ -43,9 +43,24 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# The engine's parts pass whole context records, near 14,000 ports, and
+# hold no register, so their die is sized by its edge
+pnr_port_bound = dsd_node_metric dsd_s1_engine dsd_s2_engine dsd_node_entry
+ifneq ($(filter $(DESIGN_NAME),$(pnr_port_bound)),)
+export CORE_UTILIZATION = 15
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
 # Repair every end, with a small margin for hold at the fast corner
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 10
+
+# Units whose hold repair reaches the flow's buffer limit after the tree
+pnr_hold_bound = dsd_qr_update
+ifneq ($(filter $(DESIGN_NAME),$(pnr_hold_bound)),)
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
+endif
 
 # Slack, wiring and DRC figures of both corners for the report
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))signoff.tcl

@@ -1,12 +1,6 @@
 # One unit alone at 320 MHz
 set clk_period 3125
-# The engine's parts hold no register and have no clock port. They are timed
-# on a virtual clock of the same period, from port to port.
-if {[llength [get_ports -quiet clk]]} {
-  create_clock -name clk -period $clk_period [get_ports clk]
-} else {
-  create_clock -name clk -period $clk_period
-}
+create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 
@@ -20,7 +14,4 @@ set_output_delay -min 100 -clock clk [all_outputs]
 
 # A unit's reset comes from the synchronizer in the top. Its release is
 # timed there, once the reset tree is built, so it is cut here.
-set reset [get_ports -quiet rst_n]
-if {[llength $reset]} {
-  set_false_path -from $reset
-}
+set_false_path -from [get_ports rst_n]

@@ -8,17 +8,19 @@ PNR_CORES ?= 4
 PNR_CELL_LIMIT ?= 40000
 EQ_BUDGET_S ?= 3600
 
-# Units laid out whole, and the parts of those past the 40,000-cell limit of
-# a whole layout: the QR unit by its frames, and the engine by its four
-# combinational parts, which are timed from port to port on a virtual clock.
-# dsd_rotate is past the limit too, but has neither parts nor a size
-# parameter, so it has no layout here.
+# Units laid out whole, and the QR unit, which is past the 40,000-cell limit
+# of a whole layout, by its frames. dsd_rotate and dsd_engine are past the
+# limit too and have no layout here: dsd_rotate has neither parts nor a size
+# parameter, and the engine's parts are combinational and pass whole context
+# records (near 14,000 ports for dsd_node_metric, 44,687 for dsd_s1_engine),
+# so a layout of one alone is sized by its ports and times nothing of the
+# engine's cycle. A reduced engine, once it has a size parameter, is laid out
+# as UNITS="dsd_engine@NAME=value".
 PNR_UNITS ?= dsd_regs dsd_job_proc dsd_input_buf dsd_dispatch dsd_llr \
   dsd_classifier dsd_rob dsd_packer dsd_health
 PNR_QR_PARTS ?= dsd_qr_scale dsd_qr_gram \
   $(foreach level,0 1 2 3,dsd_qr_solve@LEVEL=$(level) dsd_qr_update@LEVEL=$(level))
-PNR_ENGINE_PARTS ?= dsd_node_metric dsd_s1_engine dsd_s2_engine dsd_node_entry
-UNITS ?= $(PNR_UNITS) $(PNR_QR_PARTS) $(PNR_ENGINE_PARTS)
+UNITS ?= $(PNR_UNITS) $(PNR_QR_PARTS)
 
 # Further settings for the flow, as NAME=value words
 PNR_SETTINGS ?=

@@ -43,15 +43,6 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
-# The engine's parts pass whole context records, near 14,000 ports, and
-# hold no register, so their die is sized by its edge
-pnr_port_bound = dsd_node_metric dsd_s1_engine dsd_s2_engine dsd_node_entry
-ifneq ($(filter $(DESIGN_NAME),$(pnr_port_bound)),)
-export CORE_UTILIZATION = 15
-export IO_PLACER_H = M4 M6
-export IO_PLACER_V = M5 M7
-endif
-
 # Repair every end, with a small margin for hold at the fast corner
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 10

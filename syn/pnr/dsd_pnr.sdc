@@ -1,12 +1,6 @@
 # One unit laid out alone at 320 MHz, at the slow and the fast corner
 set clk_period 3125
-# The engine's parts hold no register and have no clock port. They are timed
-# on a virtual clock of the same period, from port to port.
-if {[llength [get_ports -quiet clk]]} {
-  create_clock -name clk -period $clk_period [get_ports clk]
-} else {
-  create_clock -name clk -period $clk_period
-}
+create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 10 [get_clocks clk]
 

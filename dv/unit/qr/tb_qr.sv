@@ -880,8 +880,8 @@ module tb_qr;
       endcase
       for (int ni = 1; ni <= NI_MAX; ni++) begin
         for (int kind = CH_INTERFERER_ZERO; kind <= CH_INTERFERER_COPY; kind++) begin
-          if (kind == CH_INTERFERERS_GONE && ni == 1) continue;
           job_cfg_t cfg;
+          if (kind == CH_INTERFERERS_GONE && ni == 1) continue;
           cfg = make_interference_cfg(
               ni,
               CAND_SETS[$urandom_range(

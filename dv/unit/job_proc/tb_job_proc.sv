@@ -1342,6 +1342,8 @@ module tb_job_proc;
         f.cand[0] = 4'hF;
         f.vote_n = 64;
         f.group_prbs = 273;
+        // Levels 2 to 4 are counter levels now, whatever NT was drawn
+        for (int level = 2; level <= 4; level++) f.b[level-1] = $urandom_range(1, 8);
       end
       // One candidate only
       6: begin

@@ -760,9 +760,16 @@ function automatic void fuzz_count_unflagged(fuzz_run run, logic [7:0] got[$], b
   end
 endfunction
 
+// A failure without LLRs to show
+function automatic void fuzz_fail(fuzz_run run, string what);
+  logic [7:0] no_bytes[$];
+  bit no_flags[$];
+  fuzz_dump(run, what, no_bytes, no_flags, no_bytes, no_flags, -1);
+endfunction
+
 function automatic bit fuzz_pop_packet(fuzz_run run, output fuzz_packet_t packet);
   if (fuzz_packets.size() == 0) begin
-    fuzz_dump(run, "LLR packet missing", {}, {}, {}, {}, -1);
+    fuzz_fail(run, "LLR packet missing");
     return 0;
   end
   packet = fuzz_packets.pop_front();
@@ -782,15 +789,14 @@ function automatic void fuzz_check_exact(fuzz_run run, int mask, bit [127:0] rec
   bit zero_close;
   code = int'(run.status[3:0]);
   if (!mask[code]) begin
-    fuzz_dump(run, $sformatf("code %0d, the model allows %b", code, mask[6:0]), {}, {}, {}, {}, -1);
+    fuzz_fail(run, $sformatf("code %0d, the model allows %b", code, mask[6:0]));
   end
   if (run.tb_reject != (mask == (1 << STATUS_FIELD_ERROR))) begin
-    fuzz_dump(run, $sformatf(
-              "field checks: testbench rejects %0d, model mask %b", run.tb_reject, mask[6:0]), {},
-              {}, {}, {}, -1);
+    fuzz_fail(run, $sformatf(
+              "field checks: testbench rejects %0d, model mask %b", run.tb_reject, mask[6:0]));
   end
   if (run.status[127:4] != record[127:4]) begin
-    fuzz_dump(run, $sformatf("status record %h, model %h", run.status, record), {}, {}, {}, {}, -1);
+    fuzz_fail(run, $sformatf("status record %h, model %h", run.status, record));
   end
   beats = dsd_model_pkg::dsd_model_out_beats(run.model_index);
   if (beats < 0) return;
@@ -798,17 +804,16 @@ function automatic void fuzz_check_exact(fuzz_run run, int mask, bit [127:0] rec
   fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
   fuzz_model_llrs(run.model_index, expected, expected_flag);
   if (keep_error || zero_close || packet.size() != beats) begin
-    fuzz_dump(run, $sformatf(
+    fuzz_fail(run, $sformatf(
               "packet of %0d beats (keep error %0d, empty close %0d), model %0d",
               packet.size(),
               keep_error,
               zero_close,
               beats
-              ), {}, {}, {}, {}, -1);
+              ));
   end
   if (got.size() != expected.size()) begin
-    fuzz_dump(run, $sformatf("%0d LLRs, model %0d", got.size(), expected.size()), {}, {}, {}, {},
-              -1);
+    fuzz_fail(run, $sformatf("%0d LLRs, model %0d", got.size(), expected.size()));
   end else begin
     int count;
     count = run.job.llrs_per_re();
@@ -843,14 +848,14 @@ function automatic void fuzz_check_aborted(fuzz_run run, int mask, bit [127:0] r
   erased_res = int'(run.status[95:64]);
   if (!run.status[8] || run.status[31:16] != 16'(run.job.seq) || run.status[127:96] != 0 ||
       run.status[7:4] != 0 || run.status[15:9] != 0) begin
-    fuzz_dump(run, "malformed status record of an aborted job", {}, {}, {}, {}, -1);
+    fuzz_fail(run, "malformed status record of an aborted job");
   end
   if (output_res == 0) begin
-    if (erased_res != 0) fuzz_dump(run, "aborted: erased REs without output", {}, {}, {}, {}, -1);
+    if (erased_res != 0) fuzz_fail(run, "aborted: erased REs without output");
     return;
   end
   if (run.tb_reject) begin
-    fuzz_dump(run, "aborted rejected job reports output", {}, {}, {}, {}, -1);
+    fuzz_fail(run, "aborted rejected job reports output");
     return;
   end
   if (!fuzz_pop_packet(run, packet)) return;
@@ -860,12 +865,12 @@ function automatic void fuzz_check_aborted(fuzz_run run, int mask, bit [127:0] r
   count = run.job.llrs_per_re();
   res   = got.size() / count;
   if (keep_error || got.size() % count != 0 || res > run.job.num_res() || res != output_res) begin
-    fuzz_dump(run, $sformatf(
+    fuzz_fail(run, $sformatf(
               "aborted packet: %0d LLRs, OUTPUT_RES %0d, keep error %0d",
               got.size(),
               output_res,
               keep_error
-              ), {}, {}, {}, {}, -1);
+              ));
     return;
   end
   erased = 0;
@@ -896,8 +901,7 @@ function automatic void fuzz_check_aborted(fuzz_run run, int mask, bit [127:0] r
     end
   end
   if (erased != erased_res) begin
-    fuzz_dump(run, $sformatf("aborted: ERASED_RES %0d, packet has %0d", erased_res, erased), {}, {},
-              {}, {}, -1);
+    fuzz_fail(run, $sformatf("aborted: ERASED_RES %0d, packet has %0d", erased_res, erased));
   end
   fuzz_count_unflagged(run, got, got_flag, STATUS_ABORTED);
 endfunction
@@ -922,8 +926,7 @@ function automatic void fuzz_progress(bit flush);
       fuzz_check_aborted(run, mask, record);
     end else if (mask == 0) begin
       if (!flush) break;
-      fuzz_dump(run, $sformatf("completed with code %0d but the model cannot decide it", code), {},
-                {}, {}, {}, -1);
+      fuzz_fail(run, $sformatf("completed with code %0d but the model cannot decide it", code));
     end else begin
       fuzz_check_exact(run, mask, record);
     end

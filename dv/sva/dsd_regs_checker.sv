@@ -157,12 +157,17 @@ module dsd_regs_checker
   ))
   else $error("dsd_regs: CTRL.ABORT does not read the abort in progress");
 
-  // Counter window, 0x100 to 0x17F, one word per counter
+  // Counter window, 0x100 to 0x17F, one word per counter. The addressed word
+  // is selected outside the property because Verilator rejects a variable
+  // index inside $past.
+  logic [AXIL_DATA_W-1:0] counter_addressed;
+  assign counter_addressed = health_regs_counters[s_axil_araddr[6:2]];
+
   assert_counter_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       ar_take && s_axil_araddr[AXIL_ADDR_W-1:7] == REG_COUNTER_BASE[AXIL_ADDR_W-1:7] |=>
       s_axil_rdata == $past(
-      health_regs_counters[s_axil_araddr[6:2]]
+      counter_addressed
   ))
   else $error("dsd_regs: a counter read does not return the counter's value");
 

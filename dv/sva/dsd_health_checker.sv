@@ -62,11 +62,15 @@ module dsd_health_checker
         !regs_health_clear && count_q[counter] == COUNT_MAX |=> count_q[counter] == COUNT_MAX)
     else $error("dsd_health: counter %0d left its saturated value", counter);
 
+    // The expected count is registered here instead of taken by $past,
+    // because in Verilator the $past of this variable is shared between the
+    // checker's parameter sets
+    longint expected_count;
+    always @(posedge clk) expected_count <= next_count;
+
     assert_step_added :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !regs_health_clear |=> longint'(count_q[counter]) == $past(
-        next_count
-    ))
+        !regs_health_clear |=> longint'(count_q[counter]) == expected_count)
     else $error("dsd_health: counter %0d did not add its step", counter);
 
     assert_read_value :

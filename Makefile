@@ -53,7 +53,7 @@ TARGET_TESTS = \
 # Tests that fail today and are listed as known issues in the README
 KNOWN_ISSUES = target_ber
 
-.PHONY: all lint elab test model-selftest cases mutants formal synth-engine fuzz clean
+.PHONY: all lint elab test model-selftest cases coverage coverage-run mutants formal synth-engine fuzz clean
 
 all: lint elab test
 
@@ -89,6 +89,21 @@ INTF_CASES = $(CASES)/classifier/.done $(CASES)/intf_symbol/.done
 $(INTF_CASES): $(CASES)/%/.done: dv/gen/dsd_cases.py dv/gen/intf_cases.py dv/gen/classify_float.py
 	OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*
 	touch $@
+
+# Line, branch and user coverage under Verilator, on the same tests as make
+# test. The long target tests are left out for time (doc/verification.rst,
+# "Coverage").
+COVERAGE = $(BUILD)/coverage
+COVERAGE_LONG = target_slot target_slot_cap target_ber target_ber_t40 target_classifier target_intf_symbol
+COVERAGE_TESTS = $(UNIT_TESTS) $(TOP_TESTS) $(filter-out $(addsuffix :%,$(COVERAGE_LONG)),$(TARGET_TESTS))
+coverage-run:
+	CCACHE_DIR=$(abspath $(BUILD))/ccache python3 dv/coverage/run_verilator.py --out $(COVERAGE) \
+	  --jobs $(JOBS) --random-init="$(RANDOM_INIT)" --known "$(KNOWN_ISSUES)" $(COVERAGE_TESTS)
+
+coverage:
+	$(MAKE) coverage-run; status=$$?; \
+	python3 dv/coverage/report.py --out $(COVERAGE) --exclusions dv/coverage/exclusions.txt \
+	  --plan doc/verification.rst || status=1; exit $$status
 
 # The fuzz target: 2,000 jobs on seed 1, outside CI, with its RESULT line kept
 fuzz:

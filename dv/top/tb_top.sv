@@ -4,7 +4,8 @@
 // memory and streamed in by two sources. Every LLR packet and status record
 // is checked against the reference model once the jobs of a test are done.
 module tb_top #(
-    parameter int HEALTH_COUNT_W = 32
+    parameter int HEALTH_COUNT_W = 32,
+    parameter int TEST_GROUP     = -1
 );
   import dsd_pkg::*;
   import tb_top_pkg::*;

@@ -987,58 +987,65 @@ endtask
 `include "tb_top_regs.svh"
 `include "tb_top_intf.svh"
 
+// A build with TEST_GROUP >= 0 holds only the tests of that group. Verilator
+// inlines every task at each call, and the whole list in one build gives a
+// C++ file that takes longer to compile than the tests take to run.
+`define TB_TOP_TEST(group, call) \
+    if (TEST_GROUP < 0 || TEST_GROUP == (group)) call; \
+    else fail($sformatf("test %s is not in test group %0d", name, TEST_GROUP))
+
 task automatic run_test(string name);
   case (name)
-    "smoke", "rand_init": test_smoke();
-    "plain_random": test_plain_random();
-    "back_to_back": test_back_to_back();
-    "random_caps": test_random_caps();
-    "t1_eq_nt": test_t1_eq_nt();
-    "zero_column": test_zero_column();
-    "sigma0_sat": test_sigma0_sat();
-    "lost_tlast": test_lost_tlast();
-    "extra_tlast": test_extra_tlast();
-    "lost_packet": test_lost_packet();
-    "short_long": test_short_long();
-    "interference": test_interference();
-    "tiny_column": test_tiny_column();
-    "sigma_spread": test_sigma_spread();
-    "abort_mid": test_abort_mid();
-    "abort_full": test_abort_full();
-    "abort_closed": test_abort_closed();
-    "abort_empty": test_abort_empty();
-    "registers": test_registers();
-    "field_error": test_field_error();
-    "bus_error": test_bus_error();
-    "input_timeout": test_input_timeout();
-    "sink_stall": test_sink_stall();
-    "reset_traffic": test_reset_traffic();
-    "slot", "slot_cap": test_slot(name == "slot_cap");
-    "ber": test_ber();
-    "counters": test_counters();
-    "counters_sat": test_counters_sat();
-    "lead_ahead": test_lead_ahead();
-    "lead_bound": test_lead_bound();
-    "lead_past": test_lead_past();
-    "lead_abort_stale": test_lead_abort_stale();
-    "lead_timeout_stale": test_lead_timeout_stale();
-    "fuzz": test_fuzz(2000);
-    "fuzz_quick": test_fuzz(150);
-    "reg_meet": test_reg_meet();
-    "ring_change": test_ring_change();
-    "intf_basic": test_intf_basic();
-    "intf_tie": test_intf_tie();
-    "intf_256_qpsk": test_intf_256_qpsk();
-    "intf_strong": test_intf_strong();
-    "intf_zero_tiny": test_intf_zero_tiny();
-    "intf_two_sets": test_intf_two_sets();
-    "intf_window": test_intf_window();
-    "intf_rerun_cap": test_intf_rerun_cap();
-    "intf_abort_full": test_intf_abort_full();
-    "intf_reset": test_intf_reset();
-    "intf_fields": test_intf_fields();
-    "classifier": test_target_classifier();
-    "intf_symbol": test_target_intf_symbol();
+    "smoke", "rand_init": `TB_TOP_TEST(0, test_smoke());
+    "plain_random": `TB_TOP_TEST(0, test_plain_random());
+    "back_to_back": `TB_TOP_TEST(0, test_back_to_back());
+    "random_caps": `TB_TOP_TEST(0, test_random_caps());
+    "t1_eq_nt": `TB_TOP_TEST(0, test_t1_eq_nt());
+    "zero_column": `TB_TOP_TEST(0, test_zero_column());
+    "sigma0_sat": `TB_TOP_TEST(0, test_sigma0_sat());
+    "lost_tlast": `TB_TOP_TEST(1, test_lost_tlast());
+    "extra_tlast": `TB_TOP_TEST(1, test_extra_tlast());
+    "lost_packet": `TB_TOP_TEST(1, test_lost_packet());
+    "short_long": `TB_TOP_TEST(1, test_short_long());
+    "interference": `TB_TOP_TEST(1, test_interference());
+    "tiny_column": `TB_TOP_TEST(1, test_tiny_column());
+    "sigma_spread": `TB_TOP_TEST(1, test_sigma_spread());
+    "abort_mid": `TB_TOP_TEST(2, test_abort_mid());
+    "abort_full": `TB_TOP_TEST(2, test_abort_full());
+    "abort_closed": `TB_TOP_TEST(2, test_abort_closed());
+    "abort_empty": `TB_TOP_TEST(2, test_abort_empty());
+    "registers": `TB_TOP_TEST(2, test_registers());
+    "field_error": `TB_TOP_TEST(2, test_field_error());
+    "bus_error": `TB_TOP_TEST(2, test_bus_error());
+    "input_timeout": `TB_TOP_TEST(2, test_input_timeout());
+    "sink_stall": `TB_TOP_TEST(2, test_sink_stall());
+    "reset_traffic": `TB_TOP_TEST(2, test_reset_traffic());
+    "slot", "slot_cap": `TB_TOP_TEST(3, test_slot(name == "slot_cap"));
+    "ber": `TB_TOP_TEST(3, test_ber());
+    "counters": `TB_TOP_TEST(3, test_counters());
+    "counters_sat": `TB_TOP_TEST(3, test_counters_sat());
+    "lead_ahead": `TB_TOP_TEST(3, test_lead_ahead());
+    "lead_bound": `TB_TOP_TEST(3, test_lead_bound());
+    "lead_past": `TB_TOP_TEST(3, test_lead_past());
+    "lead_abort_stale": `TB_TOP_TEST(3, test_lead_abort_stale());
+    "lead_timeout_stale": `TB_TOP_TEST(3, test_lead_timeout_stale());
+    "fuzz": `TB_TOP_TEST(4, test_fuzz(2000));
+    "fuzz_quick": `TB_TOP_TEST(4, test_fuzz(150));
+    "reg_meet": `TB_TOP_TEST(7, test_reg_meet());
+    "ring_change": `TB_TOP_TEST(7, test_ring_change());
+    "intf_basic": `TB_TOP_TEST(5, test_intf_basic());
+    "intf_tie": `TB_TOP_TEST(5, test_intf_tie());
+    "intf_256_qpsk": `TB_TOP_TEST(5, test_intf_256_qpsk());
+    "intf_strong": `TB_TOP_TEST(5, test_intf_strong());
+    "intf_zero_tiny": `TB_TOP_TEST(5, test_intf_zero_tiny());
+    "intf_two_sets": `TB_TOP_TEST(5, test_intf_two_sets());
+    "intf_window": `TB_TOP_TEST(6, test_intf_window());
+    "intf_rerun_cap": `TB_TOP_TEST(6, test_intf_rerun_cap());
+    "intf_abort_full": `TB_TOP_TEST(6, test_intf_abort_full());
+    "intf_reset": `TB_TOP_TEST(6, test_intf_reset());
+    "intf_fields": `TB_TOP_TEST(6, test_intf_fields());
+    "classifier": `TB_TOP_TEST(6, test_target_classifier());
+    "intf_symbol": `TB_TOP_TEST(6, test_target_intf_symbol());
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -98,7 +98,8 @@ COVERAGE_LONG = target_slot target_slot_cap target_ber target_ber_t40 target_cla
 COVERAGE_TESTS = $(UNIT_TESTS) $(TOP_TESTS) $(filter-out $(addsuffix :%,$(COVERAGE_LONG)),$(TARGET_TESTS))
 coverage-run:
 	CCACHE_DIR=$(abspath $(BUILD))/ccache python3 dv/coverage/run_verilator.py --out $(COVERAGE) \
-	  --jobs $(JOBS) --random-init="$(RANDOM_INIT)" --known "$(KNOWN_ISSUES)" $(COVERAGE_TESTS)
+	  --jobs $(JOBS) --random-init="$(RANDOM_INIT)" --known "$(KNOWN_ISSUES)" \
+	  --test-groups dv/top/tb_top_tests.svh $(COVERAGE_TESTS)
 
 coverage:
 	$(MAKE) coverage-run; status=$$?; \

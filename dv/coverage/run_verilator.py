@@ -2,8 +2,10 @@
 """Build the testbenches in Verilator with coverage and run the tests on them."""
 
 import argparse
+import collections
 import concurrent.futures
 import os
+import re
 import shlex
 import shutil
 import subprocess
@@ -22,11 +24,13 @@ VERILATOR_OPTIONS = [
 
 TESTBENCH_VLT = "dv/coverage/testbench.vlt"
 
-# Every build shares the runtime objects through the compiler cache
-OPT_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# The top-level testbench gives large C++ files, which compile far faster
+# without optimization
+OPT_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 
 def make_flags():
+    # Every build shares the runtime objects through the compiler cache
     flags = list(OPT_FLAGS)
     if shutil.which("ccache"):
         flags.append("OBJCACHE=ccache")
@@ -60,6 +64,30 @@ def parse_spec(spec, random_init):
         index += 1
     return {"name": name, "filelist": filelist, "top": top,
             "build": tuple(build), "plusargs": plusargs, "rand": rand}
+
+
+def read_test_groups(path):
+    """Map each test name to the group of its TB_TOP_TEST arm."""
+    groups = {}
+    arm = re.compile(r'^\s*((?:"\w+"(?:,\s*)?)+):\s*`TB_TOP_TEST\((\d+),')
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            match = arm.match(line)
+            if match:
+                for name in re.findall(r'"(\w+)"', match.group(1)):
+                    groups[name] = int(match.group(2))
+    if not groups:
+        raise ValueError(f"{path}: no test groups found")
+    return groups
+
+
+def add_test_group(test, groups):
+    for plusarg in test["plusargs"]:
+        if plusarg.startswith("+test="):
+            name = plusarg[len("+test="):]
+            if name not in groups:
+                raise ValueError(f"{test['name']}: test {name} has no group")
+            test["build"] = tuple(sorted(test["build"] + (f"-GTEST_GROUP={groups[name]}",)))
 
 
 def build_name(test):
@@ -120,6 +148,7 @@ def main():
     parser.add_argument("--known", default="", help="tests that fail as listed known issues")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")))
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--test-groups", help="testbench file whose TB_TOP_TEST arms give the build groups")
     parser.add_argument("specs", nargs="+")
     args = parser.parse_args()
 
@@ -131,10 +160,15 @@ def main():
     random_init = [o for o in args.random_init.split(",") if o]
     known = set(args.known.split())
     tests = [parse_spec(s, random_init) for s in args.specs]
+    if args.test_groups:
+        groups = read_test_groups(args.test_groups)
+        for test in tests:
+            add_test_group(test, groups)
 
     # One build per file list, top and parameter set
+    per_list = collections.Counter(t["filelist"] for t in tests)
     keys = sorted({(t["filelist"], t["top"], t["build"]) for t in tests},
-                  key=lambda k: (-sum(1 for t in tests if (t["filelist"], t["top"], t["build"]) == k), k))
+                  key=lambda k: (-per_list[k[0]], k))
     lock = threading.Lock()
     results = {}
 
@@ -143,8 +177,9 @@ def main():
             print(text, flush=True)
 
     # Tests start as soon as their build is done, the largest builds first
-    build_jobs = max(1, args.jobs // 2)
-    builders = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // build_jobs))
+    # Conversion is single-threaded, so builds run side by side
+    build_jobs = 2
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
     runners = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
     pending = []
 

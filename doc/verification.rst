@@ -147,3 +147,88 @@ REs parked and held
 reset with interference jobs in flight      ``intf_reset``
 every descriptor check with NI > 0          ``intf_fields``
 =========================================== =========================================
+
+Coverage
+--------
+
+Line and branch coverage of ``rtl/`` is measured in Verilator, because the
+simulator of ``tools/`` counts neither. ``make coverage`` runs the unit and
+top-level tests of ``make test`` a second time in Verilator, with assertions on
+(``--assert``), the reference model linked in through DPI-C,
+``--coverage-line`` and ``--coverage-user``. Every testbench is built once and
+each test is picked by its plusarg, as in ``make test``.
+``dv/coverage/run_verilator.py`` builds and runs the tests, and
+``dv/coverage/report.py`` merges their coverage files with
+``verilator_coverage``, keeps the points of ``rtl/`` and prints the figures.
+The target fails when a test fails, when either figure is below 90 %, or when a
+required cover point is missed.
+
+Verilator 5.052 has two kinds of points, and the report gives one figure for
+each. A point counts once over every instance, parameter set and testbench.
+
+====== ===================================================================
+Kind   Points
+====== ===================================================================
+line   every statement block, each arm of an ``if`` that has an ``else``,
+       every case item (``default`` included)
+branch both outcomes of an ``if`` without ``else``, both outcomes of every
+       ``?:``
+====== ===================================================================
+
+Code that no configuration elaborates, such as a generate branch for a
+parameter value that no test uses, has no point at all and so does not show in
+the figures. A constant function that is only evaluated during elaboration
+keeps its points, which no test can reach.
+
+The tests that the simulator starts from a random initial state are built with
+``--x-initial unique`` and run with ``+verilator+rand+reset+2``. Verilator
+randomizes the testbench's variables too, not only the unit's.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one source line with
+its reason per line. An exclusion that matches no point fails the target.
+``dv/coverage/testbench.vlt`` switches off the line points of ``dv/``, which
+are not counted, to shorten the build; it keeps the cover points and
+covergroups.
+
+The report prints how many SVA cover points (``cover property``) and covergroup
+bins were hit and missed over all tests. A cover point is required when its
+label stands in double backquotes at the start of a row of the table under
+"Cover points"; a required point that is missed, or absent from the coverage
+data, fails the target.
+
+Three measures keep the Verilator build of the top-level testbench short.
+Verilator inlines every task and function at each of its calls, so with every
+test in one build the testbench's initial process became a single C++ function
+of 128 MB. The expectations of ``tb_top_expect_pkg`` are therefore static
+methods of a class, which Verilator compiles once. That brought the function
+down to 33 MB, which still had not compiled after 13 minutes of processor time
+without optimization, so the coverage run builds the top-level testbench once per
+test group (``TEST_GROUP``, set by the ``TB_TOP_TEST`` arms of ``run_test`` in
+``dv/top/tb_top_tests.svh``) instead of once for every test. The largest group
+is ``fuzz`` alone. ``make test`` builds every test in one testbench, as
+``TEST_GROUP`` is -1 by default. The build also passes ``-fno-gate``, because
+Verilator's gate optimization took most of the conversion time, and compiles
+the generated C++ without optimization.
+
+The six long target tests (``slot``, ``slot_cap``, ``ber``, ``ber_t40``,
+``classifier`` and ``intf_symbol``) are left out of the coverage run, because
+each of them alone runs for minutes in the simulator and would take the run
+well past its time. Every other test of ``make test`` is in it.
+
+================================ ========== ========== =======================
+Tests                            Line       Branch     Make target
+================================ ========== ========== =======================
+unit tests                       98.95 %    97.34 %    ``make coverage
+                                                       COVERAGE_TESTS='$(UNIT_TESTS)'``
+unit and top-level tests         not yet measured      ``make coverage``
+================================ ========== ========== =======================
+
+The unit tests' run took 5 minutes 31 seconds on 8 cores of a machine shared
+with other jobs (``JOBS=8``). It missed 9 line points and 32 branch points,
+which ``build/coverage/missed.txt`` lists after a run; none of them has been
+examined for a directed test yet.
+
+The top-level tests have not yet run to the end in Verilator: the builds per
+test group were started once on a loaded machine and stopped before the first
+one had finished, so whether ``reset_traffic`` passes in Verilator is not
+known, and neither are the figures of the whole run or its time.

@@ -55,7 +55,8 @@ TARGET_TESTS = \
 # Tests that fail today and are listed as known issues in the README
 KNOWN_ISSUES =
 
-.PHONY: all lint elab test model-selftest cases mutants formal synth-engine fuzz gls clean
+.PHONY: all lint elab test model-selftest cases coverage coverage-run mutants formal synth-engine fuzz gls \
+  clean
 
 all: lint elab test
 
@@ -91,6 +92,24 @@ INTF_CASES = $(CASES)/classifier/.done $(CASES)/intf_symbol/.done
 $(INTF_CASES): $(CASES)/%/.done: dv/gen/dsd_cases.py dv/gen/intf_cases.py dv/gen/classify_float.py
 	OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*
 	touch $@
+
+# Line, branch and user coverage under Verilator. The top-level testbench does
+# not build under Verilator in useful time yet, so the figures come from the
+# unit tests, and the test plan's cover points are checked by the top-level
+# tests of make test (doc/verification.rst, "Coverage"). COVERAGE_TESTS can
+# name the top-level tests as well.
+COVERAGE = $(BUILD)/coverage
+COVERAGE_TESTS = $(UNIT_TESTS)
+COVERAGE_PLAN =
+coverage-run:
+	CCACHE_DIR=$(abspath $(BUILD))/ccache python3 dv/coverage/run_verilator.py --out $(COVERAGE) \
+	  --jobs $(JOBS) --random-init="$(RANDOM_INIT)" --known "$(KNOWN_ISSUES)" \
+	  --test-groups dv/top/tb_top_tests.svh $(COVERAGE_TESTS)
+
+coverage:
+	$(MAKE) coverage-run; status=$$?; \
+	python3 dv/coverage/report.py --out $(COVERAGE) --exclusions dv/coverage/exclusions.txt \
+	  $(COVERAGE_PLAN) || status=1; exit $$status
 
 # The fuzz target: 2,000 jobs on seed 1, outside CI, with its RESULT line kept
 fuzz:

@@ -158,15 +158,15 @@ child that follows x in level k's order (detection chapter, "Stage 1").
 ===== ============================================ ===============================================
 Stage Main lane                                    Sibling lane
 ===== ============================================ ===============================================
-0     issue, the increment from the node's two     the increment of the previous visit's sibling,
-      axis terms, R·X products for the centre      with its energy term
-      below, order terms of the level entered in
-      the last pass
-1     ``m = PM + inc`` and the radius test, the    ``m = PM + inc`` of the previous visit's
-      centre's sum and clamp, row pointers and     sibling, written to the kept entry of its
-      head candidates of the issuing enumerator,   level; the issuing enumerator's cell of every
-      offsets of every level's head                row and the smallest head of the level's
-                                                   other enumerators, with their offsets
+0     issue, ``(D·w) >> 7`` from the node's two    ``(D·w) >> 7`` of the previous visit's sibling,
+      axis terms, ``PM + E`` and ``diff - E``,     and ``PM + E`` beside it
+      R·X products for the centre below, order
+      terms of the level entered in the last pass
+1     ``m = (PM + E) + ((D·w) >> 7)`` and the      ``m = (PM + E) + ((D·w) >> 7)`` of the
+      radius test, the centre's sum and clamp,     previous visit's sibling, written to the kept
+      row pointers and head candidates of the      entry of its level; the issuing enumerator's
+      issuing enumerator, offsets of every         cell of every row and the smallest head of the
+      level's head                                 level's other enumerators, with their offsets
 2     next head of that enumerator, decision       the sibling: the new head, or that smallest
       (descend, climb, end), ``c·f`` and the       head when it comes first
       zigzags of the entered level, offsets of a
@@ -176,12 +176,18 @@ Stage Main lane                                    Sibling lane
       node's offsets, the next node of a climb
 ===== ============================================ ===============================================
 
-Every path through a stage of either lane passes at most one multiply and one
-add. The squares of the fourth stage give the axis terms t_re and t_im, and the
-first stage weights both in one product sum, ``((t_re·w + t_im·w) >> 7) + E``
-with the energy row added in the same tree. The distance D = min(t_re + t_im,
-2^16 - 1) is never formed as a number: the carry of t_re + t_im only selects
-the increment of 2^16 - 1, which is formed beside it.
+Every path through a stage of either lane passes at most one 16x16 multiply
+and one add. The squares of the fourth stage give the axis terms t_re and
+t_im. The first stage adds them into the distance D, saturated at 2^16 - 1,
+and multiplies D by the level's weight, keeping ``(D·w) >> 7``. Beside the
+multiplier, on paths of their own, it adds the node's energy term E to the
+parent metric and subtracts it from the margin ``diff`` that the radius
+leaves. Both energy sums take the two axis energies as a three-input add. The
+second stage adds the two halves and saturates the metric at 2^24 - 1. The
+increment ``inc = ((D·w) >> 7) + E`` is never formed as a number, so the
+radius test ``inc < diff`` is made as ``(D·w) >> 7 < diff - E``, which fails
+whenever E alone reaches diff. Both inputs of each multiplier come straight
+from registers filled in earlier stages, so no select sits in front of it.
 
 The sibling's metric lands in the context in stage 1 of the pass
 after the visit. Each context keeps, per level, the 24-bit kept metric and a

@@ -195,29 +195,34 @@ module dsd_engine
 
   // Second metric lane
   logic [1:0][DIST_W-1:0] sibling_term;
-  logic [INC_W-1:0] sibling_inc;
+  logic [INC_W-1:0] sibling_weighted;
+  logic [METRIC_W:0] sibling_base;
   logic [METRIC_W-1:0] sibling_metric;
-  logic [ENERGY_SUM_W-1:0] sibling_energy;
+  mod_e sibling_top;
 
-  assign sibling_energy = point_energy(side_q[0].sibling.x,
-                                       alphabet_top(stage_ctx[0].re.alphabet[side_q[0].sibling.level]));
+  assign sibling_top = alphabet_top(stage_ctx[0].re.alphabet[side_q[0].sibling.level]);
 
   dsd_sibling_metric u_sibling (
-      .square_error_p3 (side_q[3].sibling.error),
-      .square_term_p3  (sibling_term),
-      .weight_term_p0  (side_q[0].sibling.term),
-      .weight_weight_p0(side_q[0].sibling.weight),
-      .weight_energy_p0(sibling_energy),
-      .weight_inc_p0   (sibling_inc),
-      .sum_parent_p1   (side_q[1].sibling.parent),
-      .sum_inc_p1      (side_q[1].sibling.inc),
-      .sum_metric_p1   (sibling_metric)
+      .square_error_p3   (side_q[3].sibling.error),
+      .square_term_p3    (sibling_term),
+      .weight_term_p0    (side_q[0].sibling.term),
+      .weight_weight_p0  (side_q[0].sibling.weight),
+      .weight_weighted_p0(sibling_weighted),
+      .base_parent_p0    (side_q[0].sibling.parent),
+      .base_point_p0     (side_q[0].sibling.x),
+      .base_top_p0       (sibling_top),
+      .base_sum_p0       (sibling_base),
+      .sum_base_p1       (side_q[1].sibling.base),
+      .sum_weighted_p1   (side_q[1].sibling.weighted),
+      .sum_metric_p1     (sibling_metric)
   );
 
   // Stage 0: result hand-over, load, issue, order terms of the last entry
   ctx_t issue_ctx;
   side_t issue_side;
-  logic [INC_W-1:0] issue_inc;
+  logic [INC_W-1:0] issue_weighted;
+  logic [METRIC_W:0] issue_base;
+  logic [METRIC_W:0] issue_margin;
   logic [MAX_LAYERS-2:0][3:0][PROD_W-1:0] issue_prod;
   logic [Q_MAX-1:0][ERR_W-1:0] flip_err;
   logic [1:0][ERR_W-1:0] flip_err_hat;
@@ -321,7 +326,9 @@ module dsd_engine
     issue_side.node = issue_ctx.next;
     issue_side.entry = issue_entry;
     issue_side.entry_level = issue_entry_level;
-    issue_side.inc = issue_inc;
+    issue_side.weighted = issue_weighted;
+    issue_side.base = issue_base;
+    issue_side.margin = issue_margin;
     issue_side.prod = issue_prod;
     issue_side.rank_err = flip_err;
     issue_side.rank_err_hat = flip_err_hat;
@@ -332,7 +339,8 @@ module dsd_engine
     issue_side.sibling = side_q[0].sibling;
     issue_side.sibling.valid = side_q[0].sibling.valid
         && ((stage_ctx[0].state == CTX_SEARCH) || (stage_ctx[0].state == CTX_PREP));
-    issue_side.sibling.inc = sibling_inc;
+    issue_side.sibling.weighted = sibling_weighted;
+    issue_side.sibling.base = sibling_base;
     if (prep_build) begin
       issue_side.prep_build = 1'b1;
       issue_side.map_product = map_product;
@@ -386,7 +394,9 @@ module dsd_engine
       .issue_node_p0 (stage_ctx[0].next),
       .entry_level_p0(node_entry_level),
       .entry_p0      (node_entry),
-      .inc_p0        (issue_inc),
+      .weighted_p0   (issue_weighted),
+      .base_p0       (issue_base),
+      .margin_p0     (issue_margin),
       .prod_p0       (issue_prod),
       .sum_ctx_p1    (stage_ctx[1]),
       .sum_side_p1   (side_q[1]),

@@ -7,6 +7,7 @@ package dsd_engine_pkg;
   localparam int LEVEL_W = 2;
   localparam int VALUE_W = 5;
   localparam int DIST_W = 16;
+  localparam int DIST_HALF = DIST_W / 2;
   localparam int CENTRE_W = 16;
   localparam int ERR_W = 17;
   localparam int SHIFT_W = 20;
@@ -14,7 +15,6 @@ package dsd_engine_pkg;
   localparam int ORDER_ERR_W = 21;
   localparam int ORDER_W = 22;
   localparam int ORDER_DIST_W = 23;
-  localparam int ENERGY_SUM_W = ENERGY_W + 1;
   localparam int TERM_SHIFT = 14;
   localparam int ORDER_SHIFT = 16;
   localparam int CENTRE_MARGIN = 8;
@@ -182,7 +182,8 @@ package dsd_engine_pkg;
     logic [WEIGHT_W-1:0]     weight;
     logic [METRIC_W-1:0]     parent;
     logic [1:0][DIST_W-1:0]  term;
-    logic [INC_W-1:0]        inc;
+    logic [INC_W-1:0]        weighted;
+    logic [METRIC_W:0]       base;
   } sibling_t;
 
   // What the second stage knows of the issuing level's next child before the new head is
@@ -212,7 +213,9 @@ package dsd_engine_pkg;
     logic                                   entry;
     logic [LEVEL_W-1:0]                     entry_level;
     node_t                                  node;
-    logic [INC_W-1:0]                       inc;
+    logic [INC_W-1:0]                       weighted;
+    logic [METRIC_W:0]                      base;
+    logic [METRIC_W:0]                      margin;
     logic [METRIC_W-1:0]                    metric;
     logic                                   pass;
     logic [MAX_LAYERS-2:0][3:0][PROD_W-1:0] prod;
@@ -360,9 +363,19 @@ package dsd_engine_pkg;
     return energy;
   endfunction
 
-  function automatic logic [ENERGY_SUM_W-1:0] point_energy(input point_t x, input mod_e top);
-    return ENERGY_SUM_W'(axis_energy(x.re, x.mod, top))
-        + ENERGY_SUM_W'(axis_energy(x.im, x.mod, top));
+  // Parent metric plus the point's energy, PM + E, as one three-input sum
+  function automatic logic [METRIC_W:0] energy_base(input logic [METRIC_W-1:0] parent,
+                                                    input point_t x, input mod_e top);
+    return {1'b0, parent} + (METRIC_W + 1)'(axis_energy(x.re, x.mod, top))
+        + (METRIC_W + 1)'(axis_energy(x.im, x.mod, top));
+  endfunction
+
+  // Room left below the radius once the energy is paid, diff - E. The top bit is the
+  // sign, set when E alone reaches past diff.
+  function automatic logic [METRIC_W:0] energy_margin(input logic [METRIC_W-1:0] diff,
+                                                      input point_t x, input mod_e top);
+    return {1'b0, diff} - (METRIC_W + 1)'(axis_energy(x.re, x.mod, top))
+        - (METRIC_W + 1)'(axis_energy(x.im, x.mod, top));
   endfunction
 
   // Coordinate X of an axis value in the units of the level's grid (Q5.10). A point of
@@ -593,30 +606,40 @@ package dsd_engine_pkg;
     return (sum > (INC_W + 1)'(METRIC_MAX)) ? METRIC_MAX : sum[METRIC_W-1:0];
   endfunction
 
-  // Increment ((D·w) >> 7) + E of a node with axis terms t_re and t_im, for which
-  // D = min(t_re + t_im, 2^16 - 1). Each term is weighted on its own and the two products
-  // and the energy row are summed at once, so that no add sits in front of a multiply. A
-  // saturated D takes the increment of 2^16 - 1 instead.
-  function automatic logic [INC_W-1:0] weighted_inc(input logic [1:0][DIST_W-1:0] term,
-                                                    input logic [WEIGHT_W-1:0] weight,
-                                                    input logic [ENERGY_SUM_W-1:0] energy);
-    logic [DIST_W:0] term_sum;
-    logic [DIST_W+WEIGHT_W:0] energy_row;
-    logic [DIST_W+WEIGHT_W:0] weighted;
-    logic [DIST_W+WEIGHT_W:0] saturated;
-    term_sum = {1'b0, term[0]} + {1'b0, term[1]};
-    energy_row = (DIST_W + WEIGHT_W + 1)'(energy) << WEIGHT_FRAC;
-    weighted = (DIST_W + WEIGHT_W + 1)'(term[0]) * (DIST_W + WEIGHT_W + 1)'(weight)
-        + (DIST_W + WEIGHT_W + 1)'(term[1]) * (DIST_W + WEIGHT_W + 1)'(weight) + energy_row;
-    saturated = (DIST_W + WEIGHT_W + 1)'(DIST_MAX) * (DIST_W + WEIGHT_W + 1)'(weight) + energy_row;
-    return INC_W'((term_sum[DIST_W] ? saturated : weighted) >> WEIGHT_FRAC);
-  endfunction
-
   function automatic logic [DIST_W-1:0] dist_sum(input logic [DIST_W-1:0] a,
                                                  input logic [DIST_W-1:0] b);
     logic [DIST_W:0] sum;
     sum = {1'b0, a} + {1'b0, b};
     return sum[DIST_W] ? DIST_MAX : sum[DIST_W-1:0];
+  endfunction
+
+  // Weighted distance (D·w) >> 7 with D = min(t_re + t_im, 2^16 - 1): the saturating add,
+  // then one 16x16 product. The add selects its upper half by the carry of the lower one,
+  // because synthesis builds a ripple adder here and the multiplier waits on it.
+  function automatic logic [INC_W-1:0] weighted_dist(input logic [1:0][DIST_W-1:0] term,
+                                                     input logic [WEIGHT_W-1:0] weight);
+    logic [DIST_HALF:0] low;
+    logic [DIST_HALF:0] high_zero;
+    logic [DIST_HALF:0] high_one;
+    logic [DIST_HALF:0] high;
+    logic [DIST_W-1:0] distance;
+    logic [DIST_W+WEIGHT_W-1:0] product;
+    low = {1'b0, term[0][DIST_HALF-1:0]} + {1'b0, term[1][DIST_HALF-1:0]};
+    high_zero = {1'b0, term[0][DIST_W-1:DIST_HALF]} + {1'b0, term[1][DIST_W-1:DIST_HALF]};
+    high_one = {1'b0, term[0][DIST_W-1:DIST_HALF]} + {1'b0, term[1][DIST_W-1:DIST_HALF]}
+        + (DIST_HALF + 1)'(1);
+    high = low[DIST_HALF] ? high_one : high_zero;
+    distance = {high[DIST_HALF-1:0], low[DIST_HALF-1:0]} | {DIST_W{high[DIST_HALF]}};
+    product = (DIST_W + WEIGHT_W)'(distance) * (DIST_W + WEIGHT_W)'(weight);
+    return INC_W'(product >> WEIGHT_FRAC);
+  endfunction
+
+  // Child metric min(PM + E + ((D·w) >> 7), 2^24 - 1) from the halves formed a stage earlier
+  function automatic logic [METRIC_W-1:0] metric_sum(input logic [METRIC_W:0] base,
+                                                     input logic [INC_W-1:0] weighted);
+    logic [METRIC_W+1:0] sum;
+    sum = {1'b0, base} + (METRIC_W + 2)'(weighted);
+    return (sum > (METRIC_W + 2)'(METRIC_MAX)) ? METRIC_MAX : sum[METRIC_W-1:0];
   endfunction
 
   // Levels of the tree: below NT and not dropped

@@ -1,9 +1,8 @@
-// Node metric: increment of the issued node and the centre of the level below.
-// The first stage weights the node's two axis terms with the energy term folded into the
-// same product sum, and forms the R·X products of the entry level; the second adds them
-// up. The products stay apart until the second stage so that it holds a single
-// carry-save sum and one carry-propagate add. Every path of the first stage holds one
-// product.
+// Node metric: the weighted distance of the issued node and the centre of the level
+// below. The first stage forms (D·w) >> 7 from the node's two axis terms, and beside it
+// PM + E and diff - E, and it forms the R·X products of the entry level. The second stage
+// adds the halves of the metric and sums the products into the centre, so that it holds a
+// single carry-save sum and one carry-propagate add per path.
 module dsd_node_metric
   import dsd_pkg::*;
   import dsd_engine_pkg::*;
@@ -16,7 +15,9 @@ module dsd_node_metric
     // verilator lint_on UNUSEDSIGNAL
     input  logic  [   LEVEL_W-1:0]                  entry_level_p0,
     input  logic                                    entry_p0,
-    output logic  [     INC_W-1:0]                  inc_p0,
+    output logic  [     INC_W-1:0]                  weighted_p0,
+    output logic  [    METRIC_W:0]                  base_p0,
+    output logic  [    METRIC_W:0]                  margin_p0,
     output logic  [MAX_LAYERS-2:0][3:0][PROD_W-1:0] prod_p0,
 
     // verilator lint_off UNUSEDSIGNAL
@@ -28,13 +29,14 @@ module dsd_node_metric
     output centre_t                centre_p1
 );
 
-  // Weighted distance plus energy, ((D·w) >> 7) + E, from the two axis terms that the
-  // fourth stage squared
-  logic [ENERGY_SUM_W-1:0] energy_p0;
+  // Weighted distance, and the energy added to the parent metric and taken off the
+  // radius margin, each on its own path
+  mod_e top_p0;
 
-  assign energy_p0 = point_energy(issue_node_p0.x,
-                                  alphabet_top(issue_ctx_p0.re.alphabet[issue_node_p0.level]));
-  assign inc_p0 = weighted_inc(issue_node_p0.term, issue_node_p0.weight, energy_p0);
+  assign top_p0 = alphabet_top(issue_ctx_p0.re.alphabet[issue_node_p0.level]);
+  assign weighted_p0 = weighted_dist(issue_node_p0.term, issue_node_p0.weight);
+  assign base_p0 = energy_base(issue_node_p0.parent, issue_node_p0.x, top_p0);
+  assign margin_p0 = energy_margin(issue_node_p0.diff, issue_node_p0.x, top_p0);
 
   // Products R·X of the entry level, one lane per level above it. The issued node's own
   // lane takes its coordinates, the others those the last stage laid out. A dropped level
@@ -70,12 +72,10 @@ module dsd_node_metric
     end
   end
 
-  // Metric and radius test
-  logic [INC_W-1:0] diff_wide_p1;
-
-  assign metric_p1 = sat_add(sum_side_p1.node.parent, sum_side_p1.inc);
-  assign diff_wide_p1 = {1'b0, sum_side_p1.node.diff};
-  assign pass_p1 = !sum_side_p1.node.test || (sum_side_p1.inc < diff_wide_p1);
+  // Metric and radius test. inc < diff is tested as (D·w) >> 7 < diff - E.
+  assign metric_p1 = metric_sum(sum_side_p1.base, sum_side_p1.weighted);
+  assign pass_p1 = !sum_side_p1.node.test || (!sum_side_p1.margin[METRIC_W]
+      && (sum_side_p1.weighted < {1'b0, sum_side_p1.margin[METRIC_W-1:0]}));
 
   // Centre of the entry level, clamped well beyond the grid
   logic signed [ACC_W-1:0] acc_re_p1;

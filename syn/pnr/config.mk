@@ -43,12 +43,20 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# The engine and the rotation are laid out whole, past the cell limit. Their
+# datapaths are deep and dense, so the die is drawn a little larger to leave
+# the router room.
+pnr_whole_large = dsd_engine dsd_rotate
+ifneq ($(filter $(DESIGN_NAME),$(pnr_whole_large)),)
+export CORE_UTILIZATION = 40
+endif
+
 # Repair every end, with a small margin for hold at the fast corner
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 10
 
 # Units whose hold repair reaches the flow's buffer limit after the tree
-pnr_hold_bound = dsd_qr_update
+pnr_hold_bound = dsd_qr_solve dsd_qr_update
 ifneq ($(filter $(DESIGN_NAME),$(pnr_hold_bound)),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
 endif

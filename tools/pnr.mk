@@ -10,12 +10,14 @@ EQ_BUDGET_S ?= 3600
 
 # Units laid out whole, and the QR unit, which is past the 40,000-cell limit
 # of a whole layout, by its frames. dsd_rotate and dsd_engine are past the
-# limit too and have no layout here: dsd_rotate has neither parts nor a size
+# limit too and are not in UNITS: dsd_rotate has neither parts nor a size
 # parameter, and the engine's parts are combinational and pass whole context
 # records (near 14,000 ports for dsd_node_metric, 44,687 for dsd_s1_engine),
 # so a layout of one alone is sized by its ports and times nothing of the
-# engine's cycle. A reduced engine, once it has a size parameter, is laid out
-# as UNITS="dsd_engine@NAME=value".
+# engine's cycle. Both are laid out whole, one at a time, with the limit
+# lifted on the command line:
+#   make pnr-unit UNIT=dsd_engine PNR_CELL_LIMIT=120000
+#   make pnr-unit UNIT=dsd_rotate PNR_CELL_LIMIT=60000
 PNR_UNITS ?= dsd_regs dsd_job_proc dsd_input_buf dsd_dispatch dsd_llr \
   dsd_classifier dsd_rob dsd_packer dsd_health
 PNR_QR_PARTS ?= dsd_qr_scale dsd_qr_gram \
@@ -60,7 +62,7 @@ pnr-unit:
 	@$(MAKE) --no-print-directory pnr-synth UNIT=$(UNIT)
 	@cells=$$(awk '$$1 == "cells" {print $$2}' $(call pnr_dir,$(UNIT))/synth/summary.txt); \
 	test "$$cells" -le $(PNR_CELL_LIMIT) || \
-	  { echo "layout $(UNIT): $$cells cells, past the limit of $(PNR_CELL_LIMIT)"; exit 1; }
+	  { echo "layout $(UNIT): $$cells cells, past the limit of $(PNR_CELL_LIMIT) (PNR_CELL_LIMIT=N lifts it)"; exit 1; }
 	@$(MAKE) --no-print-directory pnr-layout UNIT=$(UNIT)
 	@$(MAKE) --no-print-directory pnr-eq-unit UNIT=$(UNIT)
 

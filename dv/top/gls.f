@@ -1,5 +1,6 @@
 +define+DSD_NETLIST
 rtl/dsd_pkg.sv
+dv/sva/dsd_cover_pkg.sv
 -f dv/model/model.f
 -f dv/models/macros.f
 +incdir+dv/top

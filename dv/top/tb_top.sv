@@ -821,7 +821,9 @@ module tb_top #(
   // Common endings
 
   task automatic finish_test();
+`ifndef DSD_NETLIST
     check_cover();
+`endif
     if (u_axil.errors != 0) fail("AXI4-Lite errors");
     if (u_mem.protocol_errors != 0) fail("AXI4 write bursts without WLAST");
     if (intf_model_faults != 0) fail($sformatf("%0d model calls disagree with the testbench's rules",

@@ -734,6 +734,10 @@ task automatic test_intf_abort_full();
   int parked_expected;
   int held_expected;
   int packer_share;
+  // The test reads inner signals, which a netlist does not have
+`ifdef DSD_NETLIST
+  fail("intf_abort_full reads inner signals of the block, which a netlist does not have");
+`else
   backpressure(5);
   configure();
   job = intf_job(2, 2, 1, CAND_QPSK_16QAM, CAND_QPSK_16QAM, 16, 1, 4, 44);
@@ -759,12 +763,7 @@ task automatic test_intf_abort_full();
   full_run = 0;
   while (full_run < 2 && cycle - start < 200_000) begin
     @(posedge clk);
-`ifdef DSD_NETLIST
-    fail("the test reads the reorder buffer's allocation ready, which a netlist does not have");
-    break;
-`else
     full_run = dut.rob_rot_alloc_ready ? 0 : full_run + 1;
-`endif
   end
   if (full_run < 2) fail("reorder buffer never filled");
   quiet_run = 0;
@@ -825,6 +824,7 @@ task automatic test_intf_abort_full();
     fail($sformatf("%0d REs held at the abort (%0d while quiet), model %0d", held_at_abort,
                    held_before, held_expected));
   end
+`endif
 endtask
 
 // Reset with interference jobs in flight, then an interference job and a

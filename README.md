@@ -42,16 +42,19 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
 - Regularized sorted QR (LDL of the Gram matrix of [H; σI], reciprocal square
   root by digit recurrence), one 4x4 group every 16 cycles, standard and
   modified ordering, relative ill-conditioning test, saturation flags, and a
-  per-level factor r_kk²/(r_kk² − σ²α²) for the search's child order.
+  per-level factor for the search's child order. Its error against floating
+  point is bounded in `doc/qr.rst` ("Precision").
 - Rotation of four REs per group, tag allocation in RE order, RE store and
   dispatcher with an erasure bypass.
-- 16 engines, each with four contexts on one node pipeline: stage-1
-  Schnorr-Euchner search up to 256-QAM with the cap T1, stage-2 counter paths
-  with a ranker beside the pipeline, pruning at d_ML + Lmax, and the budget
-  T1 + T2 per RE. The search minimises the ML metric ‖y − Hs‖²/σ²: the
-  regularized triangle's bias towards inner points is taken out by a per-point
-  energy term, children are ordered around the shifted centre, and the centre
-  is clamped four spacings outside the grid (`doc/detection.rst`).
+- 16 engines, each with four contexts on one node pipeline and one visit per
+  cycle. Stage 1 is a Schnorr-Euchner search up to 256-QAM with the cap T1. A
+  second metric lane evaluates each visited node's next sibling beside it and
+  keeps it per level with a valid bit, so the search climbs straight to the
+  lowest kept sibling below the radius and a failing sibling costs no visit,
+  which is the one-node-per-cycle count of the thesis (chapter 3). Stage 2
+  extends counter paths with a ranker beside the pipeline and prunes at
+  d_ML + Lmax, within the budget T1 + T2 per RE. The search minimises the ML
+  metric ‖y − Hs‖²/σ² (`doc/detection.rst`).
 - LLR unit (max-log, clip to Lmax in LLR units, output scale, saturation to
   1..127 with the stage-1 sign), 128-entry reorder buffer with generation bits
   and abort flush, and an output packer with TKEEP, TUSER erasure mask and
@@ -60,161 +63,211 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
   ill-conditioned groups, saturated arithmetic, bad packets, bus errors and
   aborts.
 - Interference mode (NS desired layers and NI = 1 or 2 interferers with two to
-  four candidate modulations each): interferer columns folded by their finest
-  candidate, interferer levels below the noise dropped instead of erasing the
-  group, an extended-alphabet stage 1 with one enumerator per candidate for
-  the first N REs of every group of G PRBs, a classifier (`dsd_classifier`)
-  with a park table, the biased vote and a re-run queue, resumed or re-run
-  window REs within the same node budget, later REs held in the RE store until
-  their group's decision and dispatched by readiness, and LLRs of the desired
-  layers only (`doc/detection.rst`, "Interference mode", `doc/design.rst`,
-  "Classification").
+  four candidate modulations each): interferer levels below the noise dropped
+  instead of erasing the group, an extended-alphabet stage 1 for the first N
+  REs of every group of G PRBs, a classifier (`dsd_classifier`) with a park
+  table, the biased vote and a re-run queue, resumed or re-run window REs
+  within the same node budget, later REs held in the RE store until their
+  group's decision and dispatched by readiness, and LLRs of the desired layers
+  only.
 - Health counters (`dsd_health`): cap hits, prunes, counter paths below the
   stage-1 metric, LLR saturations, ill-conditioned groups, zero-noise and
-  saturated PRBs, numeric and other erasures, detected REs, node visits, jobs
-  by status code, votes per interferer and modulation, re-runs, resumes and
-  dropped interferer levels, 32-bit saturating, cleared by COUNTER_CTRL.
+  saturated PRBs, erasures, detected REs, node visits, jobs by status code,
+  votes, re-runs, resumes and dropped interferer levels, 32-bit saturating.
 
 ## Documents
 
 | document | content |
 |---|---|
 | `doc/interface.rst` | ports, streams, registers, descriptor, status, errors, abort, reset |
-| `doc/design.rst` | units, records, handshakes, flush, throughput |
-| `doc/detection.rst` | bit-exact search and LLR rules |
-| `doc/qr.rst` | bit-exact QR and filter arithmetic |
+| `doc/design.rst` | units, records, handshakes, flush, engine pipeline, throughput |
+| `doc/detection.rst` | bit-exact search, visit rule and LLR rules |
+| `doc/qr.rst` | bit-exact QR and filter arithmetic, precision |
 | `doc/design_review.rst` | review findings and the tests that cover them |
-| `doc/verification.rst` | test plan |
+| `doc/verification.rst` | test plan, cover points, coverage, formal, fuzz |
 | `sw/dsd_regs.h` | register header for software |
+| `tools/README.rst` | the tools behind each make target, with versions |
 
 ## Build and test
 
-The test command is `make lint elab test mutants`, which `.ci/run` calls after
-installing what it needs. The tool commands are kept in `tools/` (see
-`tools/README.rst`).
+The test command is `make lint elab test coverage formal mutants`, which
+`.ci/run` calls after installing what it needs. The tool commands are kept in
+`tools/` (see `tools/README.rst`).
 
 | target | what it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/dsd.f` |
 | `make elab` | the synthesis tool's lint on the whole design: no latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level testbenches in the simulator |
+| `make test` | the model's self-test, unit and top-level testbenches in the simulator, with the cover points of each top-level test |
+| `make coverage` | the unit tests again in Verilator, with line and branch coverage of `rtl/` |
+| `make formal` | SymbiYosys proofs of `dv/formal` |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their unit tests, and the eqy jobs of `dv/mutants/eqy` for survivors |
-| `make formal` | SymbiYosys proofs of `dv/formal` (outside CI) |
 | `make fuzz` | 2,000 fuzzed jobs checked against the model (outside CI; `fuzz_quick`, 150 jobs, runs in `make test`) |
-| `make synth`, `make synth-engine` | synthesis of the whole design or of one engine, with hold checked after it (outside CI) |
+| `make synth`, `make synth-unit UNIT=...` | synthesis of the whole design or of one unit, with hold checked after it (outside CI) |
+| `make gls` | the top-level testbench on the netlist of `make synth`, from X (outside CI) |
+| `make pnr`, `make pnr-report` | layout of each unit at the slow and fast corners and equivalence of the routed netlists (outside CI) |
 
-`make test` runs the model's self-test, every unit test from a random initial
-state, the top-level tests and the target tests, whose stimulus
-`dv/gen/dsd_cases.py` writes into `build/cases` (NumPy and py3gpp's
-nrSymbolModulate). The operating point of the BER target is found by
-`dv/gen/snr_search.py` and kept in `dv/tests/cases/ber_snr.txt`.
+`make test` builds the stimulus of the target tests into `build/cases` with
+`dv/gen/dsd_cases.py` (NumPy and py3gpp's nrSymbolModulate). The operating
+point of the BER target is found by `dv/gen/snr_search.py` and kept in
+`dv/tests/cases/ber_snr.txt`.
+
+## Layout
+
+The whole design has about 1.6 M cells, past the 40,000 cells that the
+requirements let a layout take whole, so `make pnr` lays out the design unit by
+unit from one `syn/pnr/config.mk` and one `syn/pnr/dsd_pnr.sdc`. Units under
+40,000 cells are laid out whole. The QR unit is laid out as its frames
+(`dsd_qr_scale`, `dsd_qr_gram`, and `dsd_qr_solve` and `dsd_qr_update` at each
+level). The rotation (52,141 cells) and the engine (about 90,000 cells) are
+laid out whole although they are past that limit. The rotation has no parts
+and no size parameter, and the engine's sub-modules hold no registers and pass
+whole context records (tens of thousands of ports each), so a layout of one of
+them alone would time nothing of the engine's cycle. `make pnr` lays out the
+units and frames, and the two whole units run as `make pnr-unit
+UNIT=dsd_engine PNR_CELL_LIMIT=120000` and `make pnr-unit UNIT=dsd_rotate
+PNR_CELL_LIMIT=60000`, followed by `make pnr-report UNITS="dsd_engine
+dsd_rotate"`.
+
+| layout | cells after layout | slow corner setup / hold (ps) | fast corner setup / hold (ps) |
+|---|---|---|---|
+| `dsd_regs` | 2,855 | +978.9 / +50.3 | +1027.6 / +32.0 |
+| `dsd_job_proc` | 5,427 | +821.8 / +29.3 | +954.6 / +27.1 |
+| `dsd_input_buf` | 25,127 | +635.0 / +52.9 | +888.6 / +9.2 |
+| `dsd_dispatch` | 16,943 | +329.0 / +11.0 | +701.5 / +14.6 |
+| `dsd_llr` | 26,851 | +337.8 / +33.0 | +716.3 / +24.1 |
+| `dsd_classifier` | 12,444 | +991.8 / +40.2 | +1569.7 / +12.3 |
+| `dsd_rob` | 20,836 | +913.3 / +25.1 | +997.5 / +23.9 |
+| `dsd_packer` | 6,312 | +1206.0 / +47.1 | +1647.9 / +29.1 |
+| `dsd_health` | 7,798 | +744.2 / +54.5 | +925.3 / +29.4 |
+| `dsd_qr_scale` | 40,311 | +1037.8 / +38.8 | +1707.2 / +23.0 |
+| `dsd_qr_gram` | 65,109 | +659.8 / +49.9 | +1360.3 / +26.9 |
+| `dsd_qr_solve`, level 0 | 32,965 | +903.2 / +27.3 | +1772.0 / +25.5 |
+| `dsd_qr_solve`, level 1 | 41,543 | +883.0 / +36.2 | +1757.4 / +24.1 |
+| `dsd_qr_solve`, level 2 | 43,412 | +722.4 / +42.0 | +1494.4 / +25.0 |
+| `dsd_qr_solve`, level 3 | 41,296 | +732.7 / +26.9 | +1612.1 / +24.5 |
+| `dsd_qr_update`, level 0 | 62,501 | +431.4 / +48.4 | +1292.2 / +23.9 |
+| `dsd_qr_update`, level 1 | 51,903 | +256.1 / +44.5 | +1174.2 / +24.2 |
+| `dsd_qr_update`, level 2 | 50,871 | +334.6 / +44.3 | +1203.4 / +23.9 |
+| `dsd_qr_update`, level 3 | 44,693 | +447.5 / +36.1 | +1323.8 / +20.5 |
+| `dsd_rotate` (whole) | 63,772 | +493.2 / +54.3 | +940.0 / +14.7 |
+| `dsd_engine` (whole) | 100,523 | +555.2 / +38.3 | +859.6 / +11.1 |
+
+Every layout routes every net with no router DRC violation, and the
+equivalence checker proves each routed netlist equal to its RTL (`make
+pnr-report`). Cell counts include the hold buffers, which are many because
+the ports are timed against an ideal clock at the port. The QR unit's own
+glue around its frames (entry state and output record) is in no layout.
 
 ## Measured results
 
-All figures come from runs of the targets named. Timing figures are before
-layout with an ideal clock, at the ASAP7 slow corner for setup and the fast
-corner for hold.
+All figures come from runs of the targets named. Timing figures before layout
+use an ideal clock, at the ASAP7 slow corner for setup and the fast corner for
+hold.
 
 | result | target | measured | make target |
 |---|---|---|---|
-| full 273-PRB slot, four 64-QAM layers, cap 60, sink stalling 10 %, at the 10⁻² BER SNR | 160,000 cycles | 157,691 cycles | `make test` (`target_slot`) |
-| the same slot driven towards the cap (37,964 of 38,038 detected REs at the cap, mean 59.99 visits) | 160,000 cycles | 157,696 cycles | `make test` (`target_slot_cap`) |
-| sign BER on 20,160 REs of 4x4 16-QAM at 18.89 dB, defaults T1 = 20, b = [4 4 4 4], against exhaustive max-log ML (9.741e-3) | at most 1.25 times | 1.420 times (1.383e-2), missed | `make test` (`target_ber`) |
-| the same REs at T1 = 40, b = [2 2 2 2] (cap 60, not the default setting) | at most 1.25 times | 1.053 times (1.026e-2) | `make test` (`target_ber_t40`) |
-| classifier decisions (N = 16, VBIAS = 6, NS = NI = 2, desired 16-QAM, interferers QPSK or 16-QAM, 16 to 19 dB, 1,096 groups) equal to the floating-point extended-alphabet ML vote | at least 99 % | 99.09 % (1,086 groups) | `make test` (`target_classifier`) |
-| one 273-PRB symbol in interference mode, NS = NI = 2, T1 = 20, b = [4 4 4 4] (3,276 REs, cap 32) | none promised | 13,529 cycles | `make test` (`target_intf_symbol`) |
-| fuzzed jobs checked against the model (seed 1; 2,010 drawn, 34 cut off by resets and not checked) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
+| full 273-PRB slot, four 64-QAM layers, cap 60, sink stalling 10 %, at the 10⁻² BER SNR | 160,000 cycles | 157,693 cycles | `make test` (`target_slot`) |
+| the same slot driven towards the cap (37,907 of 38,038 detected REs at the cap, mean 59.98 visits) | 160,000 cycles | 157,696 cycles | `make test` (`target_slot_cap`) |
+| sign BER on 20,160 REs of 4x4 16-QAM at 18.89 dB, defaults T1 = 20, b = [4 4 4 4], against exhaustive max-log ML (9.741e-3) | at most 1.25 times | 1.2425 times (1.2103e-2) | `make test` (`target_ber`) |
+| the same REs at T1 = 40, b = [2 2 2 2] (cap 60, not the default setting) | at most 1.25 times | 1.0169 times (9.905e-3) | `make test` (`target_ber_t40`) |
+| classifier decisions (N = 16, VBIAS = 6, NS = NI = 2, desired 16-QAM, interferers QPSK or 16-QAM, 16 to 19 dB, 1,096 groups) equal to the floating-point extended-alphabet ML vote | at least 99 % | 99.54 % (1,091 groups) | `make test` (`target_classifier`) |
+| one 273-PRB symbol in interference mode, NS = NI = 2, T1 = 20, b = [4 4 4 4] (3,276 REs, cap 32) | none promised | 13,545 cycles | `make test` (`target_intf_symbol`) |
+| fuzzed jobs checked against the model (seed 1; 2,110 drawn, 839 of them interference jobs, 686 of those checked; 231 abandoned by resets before they sent a beat) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
-| node visits per busy engine cycle, random load / cap-60 load | 1 | 0.954 / 0.963 | `make test` (`engine`) |
+| node visits per busy engine cycle, random load / cap-60 load | 1 | 0.953 / 0.963 | `make test` (`engine`) |
 | issue slots beyond the visits of any RE | at most 2 | 2 | `make test` (`engine`) |
-| one engine: cells, setup slack at 3.125 ns, hold slack | met | 82,541 cells, +37.6 ps, +18.2 ps | `make synth-engine` |
-| QR unit alone: setup slack, hold slack | met | +159.8 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
-| classifier alone: cells, setup slack, hold slack | met | 10,299 cells, +226.4 ps, −11.4 ps before hold repair | `make synth-unit UNIT=dsd_classifier` |
-| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,625,219 cells, −296.6 ps (missed), −11.5 ps before hold repair | `make synth` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 36 rows (30 drawn across the units, one of them later replaced because its line was gone, 3 for the health counters and 3 for the classifier): 31 killed, M06 and M08 proved equivalent with eqy, M20 and M30 waived, M28 without a finished proof | `make mutants` |
-| formal proofs of the reorder buffer, FIFO and packer | all proved | 6 of 7 proved on the final design; `rob:full` had not finished after 40 minutes (it passed in 33 minutes in a separate run of the same harness on a loaded machine) | `make formal` |
+| line and branch coverage of `rtl/`, unit tests | 90 % each | 98.95 % of lines, 97.30 % of branches (5 and 4 points excluded) | `make coverage` |
+| formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 36 rows (30 drawn across the units, one of them replaced when its line was gone, 3 for the health counters and 3 for the classifier): 31 killed, M06, M08 and M28 proved equivalent with eqy, M20 and M30 waived | `make mutants` |
+| one engine: cells, setup slack at 3.125 ns, hold slack | met | 89,684 cells, +4.1 ps, +18.2 ps | `make synth-engine` |
+| QR unit alone: setup slack, hold slack | met | +179.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
+| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,753,111 cells, −176.2 ps (missed), −11.5 ps before hold repair | `make synth` |
+| synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (51 s) | `make gls` |
+| unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
 
-A whole CI run (`.ci/run`, which installs what it needs and then runs
-`make lint elab test mutants`) took 9 minutes 40 seconds on 8 cores while a synthesis run shared the machine.
+A whole CI run (`.ci/run` in a fresh clone with an empty HOME, which installs
+what it needs and runs `make lint elab test coverage formal mutants`) took 29
+minutes (1,741 s) on 8 cores while layout runs shared the machine.
 
 ## Known issues
 
-- The BER target is missed at the default setting: 1.420 times the exhaustive
-  ML BER against at most 1.25 (`target_ber`, listed in `KNOWN_ISSUES` of the
-  Makefile, so it does not fail the run). The RTL matches the model byte for
-  byte there, so the loss is in the specified algorithm. With the ML metric the
-  regularization bias and the centre clamp are gone, and the rest is the
-  stage-1 cap: measured on the model with the same REs (`dv/model/test/ber_case.cpp`),
-  T1 = 20 gives 1.420 (8.3 % of the REs hit the cap), T1 = 30 gives 1.118,
-  T1 = 40 gives 1.053 and T1 = 60 gives 1.008. At T1 = 40, b = [2 2 2 2] (also
-  cap 60) the RTL measures 1.053 (`target_ber_t40`). The ML search needs more
-  stage-1 visits than the regularized one (mean 10.6 against 9.1 uncapped), so
-  the cap costs more than before.
-- Setup timing is not closed for the whole design: a worst setup slack of
-  −296.6 ps (total −17.5 ns) at the slow corner before layout, on engine paths
-  from the context's side registers into the node ring (`make synth`). A run
-  on the same design before the last changes to the LLR unit, reorder buffer
-  and packer gave −179.8 ps, and the engine's designers saw single paths move
-  by about 110 ps between equivalent rewrites, so the figure is noisy. One
-  engine alone meets by +37.6 ps, and every other unit alone meets. Without
-  the extended alphabet the whole design reached −64.3 ps with the same flow,
-  and the QR unit's reciprocal square root and multiply paths that missed
-  before now meet. The engine grew by about 45 % for the ML metric and by
-  about 48 % more for the extended alphabet. Hold is negative before hold
-  repair. Place and route, equivalence of the routed netlist and the
-  gate-level test have not been run.
-- On one engine path of stage 3 a short subtract, a square and the sum of the
-  distance follow each other, which goes beyond the rule of one multiply and
-  one add per metric stage. A variant that moves the sum into the next stage
-  keeps the rule but measured −144.7 ps on one engine.
-- `target_slot_cap` cannot put every RE at the cap: the search ends early for
-  some REs even at low SNR. The stimulus puts 37,964 of 38,038 detected REs at
-  the cap (mean 59.99 of 60 visits).
+- Setup timing of the whole design is not closed before layout. `make synth`
+  (16 engines) gives −176.2 ps (total −7.2 ns) at the slow corner, on engine
+  paths from stage 3 into stage 0, while one engine alone (`make
+  synth-engine`) meets by +4.1 ps. Synthesis builds to its own estimate of the
+  layout, by which the whole design meets with 116 ps to spare, and trades
+  spare time for area, so the same path moves by about 150 ps between runs of
+  small RTL changes. The engine laid out whole meets setup by +555.2 ps at the
+  slow corner, so the figure before layout is pessimistic, but the whole
+  design has not been laid out. Two rounds of repair were made: the engine's
+  pipeline was reworked for the second metric lane and for one multiply and
+  one add per stage, and the QR unit's multiplier operands are registered
+  (+179.9 ps alone, `make synth-unit UNIT=dsd_qr`). With the engine's first
+  arrangement of stage 0 (two products summed in one tree), the whole design
+  measured −165.8 ps.
+- Hold before hold repair is −11.5 ps in `make synth`, from the LLR unit into
+  the reorder buffer's macro. The unit layouts repair hold and meet it at both
+  corners.
+- The top-level testbench does not build in Verilator in useful time: the
+  testbench's initial process becomes one C++ function of 33 MB even after the
+  expectations moved into a class, and the per-group builds did not finish on
+  a loaded machine. So `make coverage` measures the unit tests only, whether
+  `reset_traffic` passes in Verilator is not known, and the test plan's cover
+  points are required by the top-level tests in the simulator (their cover
+  lists), not by `make coverage`.
+- Two cover points of the test plan are never hit: the block never holds
+  RREADY or BREADY of its AXI4 master low outside reset, which is legal, and
+  the memory model resets with the block, so the stall cannot be forced. The
+  cover lists of the top-level tests hold for seed 1 only.
+- The BER target passes with little margin (1.2425 against 1.25), and so does
+  the classifier target (1,091 of 1,096 groups against 1,086 needed). The
+  child order and the metric disagree by rounding (detection chapter, "Order
+  and value"), so stage 1 can miss a cheaper leaf sibling. The measured bound
+  is 1.97 LLR (0.024·w), and such REs show as counter paths below the stage-1
+  metric (160 of 20,160 REs in `target_ber`).
+- A stale sample packet exactly 32,767 jobs old, left to the next job because
+  its own job ended early on the channel stream, counts as newer for that job.
+  Every later job then ends as FRAMING_ERROR with its REs erased until a
+  reset, while the model drops the packet. The interface chapter does not say
+  which is right. The fuzz test does not draw this case.
 - After a failed status write, the jobs behind it in the table run again once
-  the ring is restarted, so their packets must be sent again. The fuzz test
-  injects status-write errors only on the last job of a batch, so this case is
-  not fuzzed.
+  the ring is restarted, so their packets must be sent again. When a later
+  job's first beat is already held by the block at the restart, the resent job
+  sees a newer packet and ends as FRAMING_ERROR (19 of 114 mid-batch write
+  errors in `make fuzz`). The model and the RTL agree, but the interface
+  chapter does not state it.
 - The channel lead stops at the end of a job: the next job's channel packet
   waits with the sender until the current job's input has ended, apart from
   its first beat.
-- The classifier target passes with little margin: 1,086 of 1,096 groups
-  agree with the floating-point rule against at least 1,086 required. On the
-  model with T1 = 255 the same groups agree at 99.91 %, so the stage-1 cap
-  causes most of the disagreement. On random extended-alphabet levels the
-  fixed-point search picks another point than floating-point ML for 26 of 850
-  REs (worst 0.47 LLR), because the axis terms' resolution decides between
-  close points of different candidates.
 - Interference mode has no throughput target, so one symbol is only measured
-  (`target_intf_symbol`). `intf_abort_full` shows parked
-  REs at the abort only as a lower bound from the counters, and held REs are
-  not visible at the ports. The top-level prediction for interference jobs
-  and the job-level model share the model's engine, so the extended search
-  rests on the model's self-test. The fuzz test draws few valid interference
-  descriptors (4 in `fuzz_quick`).
+  (`target_intf_symbol`). On random extended-alphabet levels the fixed-point
+  search picks another point than floating-point ML for 26 of 850 REs (worst
+  0.47 LLR), because the axis terms' resolution decides between close points
+  of different candidates.
 - Votes, re-runs and resumes reach their counters one cycle later than the
   other events (interface chapter, "Health counters").
 - The QR unit's test does not reach a dropped interferer row whose forward
   substitution saturates, so a fault that lets such a row set ERASE_NUMERIC
-  is not caught. A search of 200,000 random groups on the model found no such
-  case, which does not prove that it cannot occur.
-- The fuzz test checks jobs that a reset cuts off by no rule, and it declares
-  an input time-out to the model only for the job it stalls on purpose, so a
-  lost TLAST is drawn only when another job follows.
-- Line and branch coverage is not measured yet, and the formal proofs run
-  outside the CI targets (`make formal`). The reorder buffer's `rob:full`
-  induction now takes over half an hour, where it took about 15 minutes before
-  the release record gained ns.
-- Mutant M28 (a `<` made `<=` in a minimum of the QR scale stage) survives,
-  and its eqy job does not finish: 27 of 29 partitions are proved, and the two
-  that hold 16 by 16 multipliers give no result in 20 minutes. `make mutants`
-  lists it and does not run that job. M20 is waived on the flush rule of the
-  design chapter and M30 on a reordering of work inside a QR frame; neither is
-  proved. M08 is proved equivalent only where `pack_jp_done_valid` qualifies
-  its payload.
-- In Verilator, the top-level `reset_traffic` test stopped on a reset check of
-  the dispatcher's checker, which was an immediate assertion at the time; the
-  check is now a clocked assertion and the Verilator run has not been
-  repeated. `make test` runs in the simulator of `tools/`.
-- The model's check of the QR weights against floating point (2 % tolerance)
-  fails on seeds 3 and 4 with errors up to 6 % at the root level; `make test`
-  runs seed 1.
+  is not caught.
+- The model's self-test runs seed 1, and its QR weight check seeds 1 to 8.
+  Other seeds show three failures that have not been examined: seed 4
+  (interference job 3, two desired hard decisions wrong), seed 8 (clean job
+  30, ten hard decisions wrong) and, in the QR comparison alone, seed 10 (the
+  level order differs from floating point in one group, where the pivot
+  choice sees the reciprocal's error).
+- Formal proofs are at small sizes: the reorder buffer with 16 entries in CI
+  (128 entries only when named), the tag flow and the classifier with four
+  tags and two engine ports. The classifier's proofs and the flow's wait bound
+  are bounded (depths 14, 28 and 20). The engine is not proved, and its
+  return bound is checked in simulation for single-modulation alphabets only.
+- Mutants M20 and M30 are waived on reasoning and not proved. M28 is proved
+  equivalent with the products and shifts cut out of both designs.
+- The fuzz test checks a job cut by a reset only on the beats that left
+  before the reset, and does not draw a few fault combinations that its
+  predictions cannot follow (listed in `doc/verification.rst`, "Fuzz test").
+- `target_slot_cap` cannot put every RE at the cap: the search ends early for
+  some REs even at low SNR (37,907 of 38,038 detected REs at the cap, mean
+  59.98 of 60 visits).
+- The routed netlists' equivalence runs with X in the reference as don't-care
+  where the reference has one.

@@ -187,8 +187,8 @@ hold.
 | unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
 
 A whole CI run (`.ci/run` in a fresh clone with an empty HOME, which installs
-what it needs and runs `make lint elab test coverage formal mutants`) took 29
-minutes (1,741 s) on 8 cores while layout runs shared the machine.
+what it needs and runs `make lint elab test coverage formal mutants`) took 26
+minutes (1,531 s) on 8 cores.
 
 ## Known issues
 

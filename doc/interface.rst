@@ -262,8 +262,8 @@ Input packets and jobs
 
 Jobs take their input packets in ring order, one job at a time. A job's input
 starts when the previous job's input has ended: both packets complete, the
-previous job ended early (short packet, time-out, newer sequence number), or it
-was rejected and its packets drained. Stream READY is low while no job is
+previous job ended early (short packet, time-out, the next job's sequence
+number), or it was rejected and its packets drained. Stream READY is low while no job is
 taking input, so packets that arrive early wait with the sender.
 
 The two streams are independent, and the sender must drive them so. Either
@@ -284,7 +284,7 @@ first group of PRB 2), and beat 32 waits for the fourth sample. A sample counts
 from the second cycle after the cycle in which the block takes it, and later
 while the y FIFO is full. The lead ends when the job's sample packet ends (at
 its TLAST or a start bit inside it) or the job's input is cut short by a
-time-out or a newer sequence number, and from then on the rest of the channel
+time-out or the next job's sequence number, and from then on the rest of the channel
 packet is taken as fast as the block can use it. The lead does not reach into
 the next job: the next job's channel packet waits with the sender until this
 job's input has ended, apart from its first beat, which the block takes and
@@ -309,13 +309,19 @@ before that PRB's samples never reaches the lead.
 The first beat of a job's packet on each stream must have the start bit, and
 the packet's sequence number is compared with SEQ modulo 2^16.
 
-* Equal: the packet belongs to this job.
-* Older (SEQ minus the packet's number is 1 to 32767): the packet is stale and
-  is dropped up to its TLAST, and the stream waits for the next packet.
-* Newer: the job's own packet on that stream was lost. The job ends as
-  FRAMING_ERROR with every RE erased, and the newer packet waits for its own
-  job. Its first beat has already been taken into the block, and the rest stays
-  with the sender.
+* SEQ: the packet belongs to this job.
+* SEQ + 1: the job's own packet on that stream was lost. The job ends as
+  FRAMING_ERROR with every RE erased, and the packet waits for the next job,
+  whose SEQ it carries. Its first beat has already been taken into the block,
+  and the rest stays with the sender.
+* Any other number: the packet is stale. It is dropped up to its TLAST and
+  counted in STALE_PACKETS, and the stream waits for the next packet. The job
+  is not affected.
+
+So a packet is only ever taken for the running job or held for the job right
+behind it, and its age plays no part. For example, with SEQ = 40000 a packet
+numbered 7233 (32,767 jobs old), 7232 (32,768 old), 39999 or 40002 is dropped,
+and a packet numbered 40001 ends the job as FRAMING_ERROR.
 
 Beats without a start bit that arrive while a job waits for its packet are
 dropped without an error code. No group of a job leaves the input buffer
@@ -391,7 +397,8 @@ SLVERR or DECERR on a fetch          The ring halts (STATUS.HALTED, BUS_ERROR ir
 SLVERR or DECERR on a status write   The ring halts as above. The job is not counted
                                      as completed and RING_HEAD stays on it.
 Short, long or misframed packet      LENGTH_ERROR, missing REs erased
-Sequence number newer than SEQ       FRAMING_ERROR, every RE of the job erased
+Sequence number SEQ + 1              FRAMING_ERROR, every RE of the job erased
+Any other sequence number            Packet dropped and counted, job unaffected
 Input time-out                       INPUT_TIMEOUT, missing REs erased
 σ² = 0 or saturation flag            REs of that PRB and symbol erased, code OK
 Ill-conditioned group                The group's REs erased, code OK
@@ -407,6 +414,22 @@ fetched again later. A job that was in the table when a status write failed
 still runs to the end of its packet, but it leaves without a status write, a
 RING_HEAD move or an interrupt. After the restart it is fetched again, so its
 input packets must be sent again.
+
+After a failed status write the host must send every job from RING_HEAD on
+again, so the block lets go of all input for later jobs. Once the job table has
+become empty after a halt in which a status write failed, the block discards a
+start beat that it holds on either stream, and then takes and drops every beat
+offered on both streams, without counting them, until CTRL.ENABLE is written
+1. The host completes any packet it had started before it writes CTRL.ENABLE =
+1, and from then on sends the packets of every job from RING_HEAD on, in ring
+order. Each re-sent job then runs as it did the first time, with status OK
+when its input is complete. As an example, the status write of job 10 fails
+while job 11 runs and the first beat of job 12's sample packet is held. Job 11
+finishes without a status write, the held beat is discarded, the rest of job
+12's sample packet is dropped as the host completes it, and after the restart
+the host sends the packets of jobs 10, 11, 12 and on. After a halt on a failed
+descriptor fetch alone nothing is discarded, because the failed descriptor's
+packets are still owed once.
 
 Health counters
 ---------------
@@ -446,7 +469,9 @@ Offset           Name                 Counts
 0x170            RESUMES              Parked REs resumed in stage 2.
 0x174            DROPPED_LEVELS       Interferer levels dropped by the ill-conditioning
                                       test.
-0x178, 0x17C     reserved             Read as zero.
+0x178            STALE_PACKETS        Packets dropped as stale on the channel and
+                                      sample streams, counted at their start beat.
+0x17C            reserved             Reads as zero.
 ================ ==================== =================================================
 
 VOTES, RERUNS, RESUMES and DROPPED_LEVELS belong to interference mode, and

@@ -82,6 +82,7 @@
 #define DSD_REG_RERUNS             0x16Cu
 #define DSD_REG_RESUMES            0x170u
 #define DSD_REG_DROPPED_LEVELS     0x174u
+#define DSD_REG_STALE_PACKETS      0x178u
 
 /* Completion codes */
 #define DSD_STATUS_OK            0u

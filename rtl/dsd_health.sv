@@ -24,6 +24,7 @@ module dsd_health
     input logic    disp_health_numeric,
     input logic    inbuf_health_sigma0,
     input logic    inbuf_health_saturated,
+    input logic [1:0] inbuf_health_stale,
     input logic    rob_health_erased,
     input logic    jp_health_job_valid,
     input status_e jp_health_job_code,
@@ -60,7 +61,8 @@ module dsd_health
   localparam int RERUNS = VOTES + INTERFERERS * MODULATIONS;
   localparam int RESUMES = RERUNS + 1;
   localparam int DROPPED_LEVELS = RESUMES + 1;
-  localparam int NUM_COUNTERS = DROPPED_LEVELS + 1;
+  localparam int STALE_PACKETS = DROPPED_LEVELS + 1;
+  localparam int NUM_COUNTERS = STALE_PACKETS + 1;
 
   // The largest step is one result's visits or prunes
   localparam int STEP_W = CAP_W;
@@ -95,6 +97,7 @@ module dsd_health
     tap_step[RERUNS] = STEP_W'(cls_health_rerun);
     tap_step[RESUMES] = STEP_W'(cls_health_resume);
     tap_step[DROPPED_LEVELS] = STEP_W'(qr_health_dropped_levels);
+    tap_step[STALE_PACKETS] = STEP_W'(inbuf_health_stale[0]) + STEP_W'(inbuf_health_stale[1]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -35,6 +35,8 @@ module dsd_input_buf
     output logic                     inbuf_jp_done_valid,
     output in_done_t                 inbuf_jp_done,
     input  logic     [TIMEOUT_W-1:0] regs_inbuf_timeout,
+    input  logic                     jp_inbuf_discard,
+    input  logic                     jp_inbuf_drop,
 
     // Groups and samples
     output logic   inbuf_qr_valid,
@@ -43,7 +45,10 @@ module dsd_input_buf
     output logic   inbuf_rot_valid,
     input  logic   rot_inbuf_ready,
     output rx_t    inbuf_rot_rx,
-    output logic   inbuf_idle
+    output logic   inbuf_idle,
+
+    // Stale packets, channel in bit 0 and samples in bit 1
+    output logic [1:0] inbuf_health_stale
 );
 
   localparam int Y_FIFO_DEPTH = 256;
@@ -85,6 +90,7 @@ module dsd_input_buf
   // Intake events
   logic chan_started;
   logic chan_newer;
+  logic chan_stale;
   logic chan_length_error;
   logic chan_stall;
   logic chan_done;
@@ -95,6 +101,7 @@ module dsd_input_buf
   logic group_idle;
   logic rx_started;
   logic rx_newer;
+  logic rx_stale;
   logic rx_length_error;
   logic rx_stall;
   logic rx_done;
@@ -244,6 +251,8 @@ module dsd_input_buf
       .ctrl_chan_flush          (jp_flush),
       .ctrl_chan_abandon_framing(abandon_framing_q),
       .ctrl_chan_abandon_timeout(abandon_timeout_q),
+      .ctrl_chan_discard        (jp_inbuf_discard),
+      .ctrl_chan_drop           (jp_inbuf_drop),
       .ctrl_chan_seq            (seq_q),
       .ctrl_chan_last_symbol    (last_symbol_q),
       .ctrl_chan_last_prb       (last_prb_q),
@@ -253,6 +262,7 @@ module dsd_input_buf
       .rx_chan_ended            (rx_ended),
       .chan_ctrl_started        (chan_started),
       .chan_ctrl_newer          (chan_newer),
+      .chan_ctrl_stale          (chan_stale),
       .chan_ctrl_length_error   (chan_length_error),
       .chan_ctrl_stall          (chan_stall),
       .chan_ctrl_done           (chan_intake_done),
@@ -330,6 +340,8 @@ module dsd_input_buf
       .ctrl_rx_flush          (jp_flush),
       .ctrl_rx_abandon_framing(abandon_framing_q),
       .ctrl_rx_abandon_timeout(abandon_timeout_q),
+      .ctrl_rx_discard        (jp_inbuf_discard),
+      .ctrl_rx_drop           (jp_inbuf_drop),
       .ctrl_rx_slot           (slot_q),
       .ctrl_rx_seq            (seq_q),
       .ctrl_rx_last_symbol    (last_symbol_q),
@@ -337,6 +349,7 @@ module dsd_input_buf
       .ctrl_rx_reject         (reject_q),
       .rx_ctrl_started        (rx_started),
       .rx_ctrl_newer          (rx_newer),
+      .rx_ctrl_stale          (rx_stale),
       .rx_ctrl_length_error   (rx_length_error),
       .rx_ctrl_stall          (rx_stall),
       .rx_ctrl_done           (rx_done),
@@ -386,6 +399,8 @@ module dsd_input_buf
       end
     end
   end
+
+  assign inbuf_health_stale = {rx_stale, chan_stale};
 
   assign inbuf_idle = !active_q && chan_idle && chan_fifo_empty && group_idle && rx_idle &&
                       (y_level == '0) && !inbuf_jp_done_valid;

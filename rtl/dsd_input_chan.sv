@@ -26,6 +26,8 @@ module dsd_input_chan
     input logic             ctrl_chan_flush,
     input logic             ctrl_chan_abandon_framing,
     input logic             ctrl_chan_abandon_timeout,
+    input logic             ctrl_chan_discard,
+    input logic             ctrl_chan_drop,
     input logic [SEQ_W-1:0] ctrl_chan_seq,
     input logic [SYM_W-1:0] ctrl_chan_last_symbol,
     input logic [PRB_W-1:0] ctrl_chan_last_prb,
@@ -39,6 +41,7 @@ module dsd_input_chan
     // Job events
     output logic chan_ctrl_started,
     output logic chan_ctrl_newer,
+    output logic chan_ctrl_stale,
     output logic chan_ctrl_length_error,
     output logic chan_ctrl_stall,
     output logic chan_ctrl_done,
@@ -108,20 +111,22 @@ module dsd_input_chan
   // Beat decode
   logic [SEQ_W-1:0] seq_distance;
   logic seq_equal;
-  logic seq_older;
+  logic seq_next;
   logic head_start;
   logic head_header;
   logic head_last;
   logic can_write;
   logic write_beat;
   logic drop_end_idle;
+  logic discard_now;
+  logic drop_now;
 
   assign head_start = hold_q.start;
   assign head_header = hold_q.header;
   assign head_last = hold_q.last;
   assign seq_distance = ctrl_chan_seq - hold_q.data[SEQ_LSB+:SEQ_W];
   assign seq_equal = (seq_distance == '0);
-  assign seq_older = !seq_equal && !seq_distance[SEQ_W-1];
+  assign seq_next = (seq_distance == '1);
 
   assign expect_header = (beat_q == '0);
   assign final_beat = (symbol_q == ctrl_chan_last_symbol) && (prb_q == ctrl_chan_last_prb) &&
@@ -135,10 +140,16 @@ module dsd_input_chan
                      !(hold_pop && (head_last || final_beat)) &&
                      (lead_q <= LEAD_W'(hold_valid_q));
 
+  // Between jobs after a failed status write, the held beat is discarded and
+  // every offered beat is taken and dropped
+  assign discard_now = ctrl_chan_discard && (state_q == ST_IDLE);
+  assign drop_now = ctrl_chan_drop && (state_q == ST_IDLE);
+
   assign accepting = (state_q != ST_IDLE) && (state_q != ST_DONE);
-  assign s_axis_chan_tready = ctrl_chan_run && accepting && (!hold_valid_q || hold_pop) &&
-                              !lead_stop;
-  assign hold_take = s_axis_chan_tvalid && s_axis_chan_tready;
+  assign s_axis_chan_tready = ctrl_chan_run &&
+                              ((accepting && (!hold_valid_q || hold_pop) && !lead_stop) ||
+                               drop_now);
+  assign hold_take = s_axis_chan_tvalid && s_axis_chan_tready && !drop_now;
 
   // Framing decisions on the held beat
   always_comb begin
@@ -169,12 +180,12 @@ module dsd_input_chan
                 state_next = ST_BODY;
               end
             end
-          end else if (seq_older) begin
-            hold_pop   = 1'b1;
-            state_next = head_last ? ST_WAIT : ST_STALE;
-          end else begin
+          end else if (seq_next) begin
             chan_ctrl_newer = 1'b1;
             state_next = ST_DONE;
+          end else begin
+            hold_pop   = 1'b1;
+            state_next = head_last ? ST_WAIT : ST_STALE;
           end
         end
 
@@ -289,7 +300,7 @@ module dsd_input_chan
       hold_valid_q <= 1'b0;
     end else if (hold_take) begin
       hold_valid_q <= 1'b1;
-    end else if (hold_pop) begin
+    end else if (hold_pop || discard_now) begin
       hold_valid_q <= 1'b0;
     end
   end
@@ -365,6 +376,8 @@ module dsd_input_chan
 
   // Job events
   assign chan_ctrl_started = started_q;
+  assign chan_ctrl_stale = (state_q == ST_WAIT) && hold_valid_q && head_start && !seq_equal &&
+                           !seq_next && !ctrl_chan_flush;
   assign chan_ctrl_stall = accepting && s_axis_chan_tready && !s_axis_chan_tvalid;
   assign chan_ctrl_done = (state_q == ST_DONE);
   assign chan_ctrl_idle = (state_q == ST_IDLE);

@@ -27,6 +27,8 @@ module dsd_input_rx
     input logic              ctrl_rx_flush,
     input logic              ctrl_rx_abandon_framing,
     input logic              ctrl_rx_abandon_timeout,
+    input logic              ctrl_rx_discard,
+    input logic              ctrl_rx_drop,
     input logic [SLOT_W-1:0] ctrl_rx_slot,
     input logic [ SEQ_W-1:0] ctrl_rx_seq,
     input logic [ SYM_W-1:0] ctrl_rx_last_symbol,
@@ -36,6 +38,7 @@ module dsd_input_rx
     // Job events
     output logic rx_ctrl_started,
     output logic rx_ctrl_newer,
+    output logic rx_ctrl_stale,
     output logic rx_ctrl_length_error,
     output logic rx_ctrl_stall,
     output logic rx_ctrl_done,
@@ -103,7 +106,7 @@ module dsd_input_rx
   // Beat decode
   logic [SEQ_W-1:0] seq_distance;
   logic seq_equal;
-  logic seq_older;
+  logic seq_next;
   logic head_start;
   logic head_last;
   logic can_push;
@@ -111,20 +114,29 @@ module dsd_input_rx
   logic push_filler;
   logic push_any;
   logic drop_end_idle;
+  logic discard_now;
+  logic drop_now;
+  logic hold_take;
 
   assign head_start = hold_q.start;
   assign head_last = hold_q.last;
   assign seq_distance = ctrl_rx_seq - hold_q.seq;
   assign seq_equal = (seq_distance == '0);
-  assign seq_older = !seq_equal && !seq_distance[SEQ_W-1];
+  assign seq_next = (seq_distance == '1);
 
   assign final_re = (symbol_q == ctrl_rx_last_symbol) && (prb_q == ctrl_rx_last_prb) &&
                     (re_q == LAST_RE);
   assign can_push = ctrl_rx_reject || fifo_rx_ready;
   assign drop_end_idle = !ctrl_rx_active;
 
+  // Between jobs after a failed status write, the held beat is discarded and
+  // every offered beat is taken and dropped
+  assign discard_now = ctrl_rx_discard && (state_q == ST_IDLE);
+  assign drop_now = ctrl_rx_drop && (state_q == ST_IDLE);
+
   assign accepting = (state_q != ST_IDLE) && (state_q != ST_DONE);
-  assign s_axis_rx_tready = ctrl_rx_run && accepting && (!hold_valid_q || hold_pop);
+  assign s_axis_rx_tready = ctrl_rx_run && ((accepting && (!hold_valid_q || hold_pop)) || drop_now);
+  assign hold_take = s_axis_rx_tvalid && s_axis_rx_tready && !drop_now;
 
   // Framing decisions on the held beat
   always_comb begin
@@ -147,12 +159,12 @@ module dsd_input_rx
               state_next = head_last ? ST_DONE : ST_BODY;
               rx_ctrl_length_error = head_last;
             end
-          end else if (seq_older) begin
-            hold_pop   = 1'b1;
-            state_next = head_last ? ST_WAIT : ST_STALE;
-          end else begin
+          end else if (seq_next) begin
             rx_ctrl_newer = 1'b1;
             state_next = ST_DONE;
+          end else begin
+            hold_pop   = 1'b1;
+            state_next = head_last ? ST_WAIT : ST_STALE;
           end
         end
 
@@ -261,15 +273,15 @@ module dsd_input_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= 1'b0;
-    end else if (s_axis_rx_tvalid && s_axis_rx_tready) begin
+    end else if (hold_take) begin
       hold_valid_q <= 1'b1;
-    end else if (hold_pop) begin
+    end else if (hold_pop || discard_now) begin
       hold_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s_axis_rx_tvalid && s_axis_rx_tready) begin
+    if (hold_take) begin
       hold_q.data  <= s_axis_rx_tdata;
       hold_q.last  <= s_axis_rx_tlast;
       hold_q.start <= s_axis_rx_tuser[USER_START];
@@ -377,6 +389,8 @@ module dsd_input_rx
 
   // Job events
   assign rx_ctrl_started = started_q;
+  assign rx_ctrl_stale = (state_q == ST_WAIT) && hold_valid_q && head_start && !seq_equal &&
+                         !seq_next && !ctrl_rx_flush;
   assign rx_ctrl_stall = accepting && s_axis_rx_tready && !s_axis_rx_tvalid;
   assign rx_ctrl_done = (state_q == ST_DONE) && (ctrl_rx_reject || res_complete_q);
   assign rx_ctrl_idle = (state_q == ST_IDLE);

@@ -82,6 +82,8 @@ module dsd_job_proc
     input  out_done_t                 pack_jp_done,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      units_jp_idle,
+    output logic                      jp_inbuf_discard,
+    output logic                      jp_inbuf_drop,
 
     // Health counters
     output logic jp_health_fetch_error
@@ -153,6 +155,7 @@ module dsd_job_proc
   logic                                  abort_start;
   logic                                  abort_finish;
   logic                                  table_busy_last;
+  logic                                  input_release;
 
   // Descriptor fetch; the enable clear takes two cycles to show in ENABLE
   assign fetch_run = regs_jp_enable && !jp_regs_enable_clear && !halted &&
@@ -421,6 +424,14 @@ module dsd_job_proc
       end
     end
   end
+
+  // After a failed status write every job from RING_HEAD on is sent again, so
+  // once the table is empty the input buffer lets go of the input it holds and
+  // drops what comes until software writes ENABLE = 1
+  assign input_release = halted && write_failed && table_jobs == '0 && !write_busy &&
+                         abort_state == ABORT_IDLE;
+  assign jp_inbuf_discard = input_release;
+  assign jp_inbuf_drop = input_release && !regs_jp_enable;
 
   // Abort sequence. The abort pulse comes a cycle after its CTRL write, so we
   // also look at the table as it stood before that write's edge, where a job

@@ -125,6 +125,8 @@ module dsd_top
   logic                     pack_jp_done_valid;
   out_done_t                pack_jp_done;
   logic                     units_jp_idle;
+  logic                     jp_inbuf_discard;
+  logic                     jp_inbuf_drop;
 
   // Data path records
   logic                     inbuf_qr_valid;
@@ -191,6 +193,7 @@ module dsd_top
   logic                     disp_health_numeric;
   logic                     inbuf_health_sigma0;
   logic                     inbuf_health_saturated;
+  logic [1:0]               inbuf_health_stale;
   logic                     rob_health_erased;
   logic                     jp_health_job_valid;
   status_e                  jp_health_job_code;
@@ -312,6 +315,8 @@ module dsd_top
     .pack_jp_done_valid  (pack_jp_done_valid),
     .pack_jp_done        (pack_jp_done),
     .units_jp_idle       (units_jp_idle),
+    .jp_inbuf_discard    (jp_inbuf_discard),
+    .jp_inbuf_drop       (jp_inbuf_drop),
     .jp_health_fetch_error(jp_health_fetch_error)
   );
 
@@ -336,13 +341,16 @@ module dsd_top
     .inbuf_jp_done_valid(inbuf_jp_done_valid),
     .inbuf_jp_done      (inbuf_jp_done),
     .regs_inbuf_timeout (regs_inbuf_timeout),
+    .jp_inbuf_discard   (jp_inbuf_discard),
+    .jp_inbuf_drop      (jp_inbuf_drop),
     .inbuf_qr_valid     (inbuf_qr_valid),
     .qr_inbuf_ready     (qr_inbuf_ready),
     .inbuf_qr_group     (inbuf_qr_group),
     .inbuf_rot_valid    (inbuf_rot_valid),
     .rot_inbuf_ready    (rot_inbuf_ready),
     .inbuf_rot_rx       (inbuf_rot_rx),
-    .inbuf_idle         (inbuf_idle)
+    .inbuf_idle         (inbuf_idle),
+    .inbuf_health_stale (inbuf_health_stale)
   );
 
   dsd_qr u_qr (
@@ -541,6 +549,7 @@ module dsd_top
     .disp_health_numeric     (disp_health_numeric),
     .inbuf_health_sigma0     (inbuf_health_sigma0),
     .inbuf_health_saturated  (inbuf_health_saturated),
+    .inbuf_health_stale      (inbuf_health_stale),
     .rob_health_erased       (rob_health_erased),
     .jp_health_job_valid     (jp_health_job_valid),
     .jp_health_job_code      (jp_health_job_code),

@@ -6,12 +6,14 @@ module dsd_health_checker
 #(
     parameter int HEALTH_COUNT_W = 32,
     parameter int NUM_COUNTERS   = 30,
-    parameter int STEP_W         = 9
+    parameter int STEP_W         = 9,
+    parameter int STALE_INDEX    = 30
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        regs_health_clear,
     input logic [HEALTH_WORDS-1:0][   AXIL_DATA_W-1:0] health_regs_counters,
+    input logic [                1:0]                  inbuf_health_stale,
     // Internal state
     input logic [NUM_COUNTERS-1:0][        STEP_W-1:0] step,
     input logic [NUM_COUNTERS-1:0][HEALTH_COUNT_W-1:0] count_q
@@ -82,6 +84,23 @@ module dsd_health_checker
     else $error("dsd_health: counter %0d read value differs from the count", counter);
   end
 
+  // Stale packets of both streams in one cycle count twice
+  logic [1:0] stale_step_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_step_expected <= '0;
+    end else begin
+      stale_step_expected <= 2'(inbuf_health_stale[0]) + 2'(inbuf_health_stale[1]);
+    end
+  end
+
+  assert_stale_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step[STALE_INDEX] == STEP_W'(stale_step_expected))
+  else $error("dsd_health: STALE_PACKETS step %0d, expected %0d", step[STALE_INDEX],
+              stale_step_expected);
+
   for (genvar index = NUM_COUNTERS; index < HEALTH_WORDS; index++) begin : g_reserved
     assert_reserved_zero :
     assert property (@(posedge clk) health_regs_counters[index] == '0)
@@ -102,12 +121,14 @@ endmodule
 bind dsd_health dsd_health_checker #(
     .HEALTH_COUNT_W(HEALTH_COUNT_W),
     .NUM_COUNTERS  (NUM_COUNTERS),
-    .STEP_W        (STEP_W)
+    .STEP_W        (STEP_W),
+    .STALE_INDEX   (STALE_PACKETS)
 ) u_dsd_health_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
     .regs_health_clear   (regs_health_clear),
     .health_regs_counters(health_regs_counters),
+    .inbuf_health_stale  (inbuf_health_stale),
     .step                (step),
     .count_q             (count_q)
 );

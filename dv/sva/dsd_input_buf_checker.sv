@@ -46,7 +46,25 @@ module dsd_input_buf_checker
     input logic                      chan_hold_valid,
     input logic                      chan_place_beat,
     input logic                      chan_final_leaving,
-    input logic                      rx_ended
+    input logic                      rx_ended,
+    input logic                      jp_inbuf_discard,
+    input logic                      jp_inbuf_drop,
+    input logic   [       SEQ_W-1:0] seq,
+    input logic                      chan_idle,
+    input logic                      chan_waiting,
+    input logic                      chan_hold_start,
+    input logic   [       SEQ_W-1:0] chan_hold_seq,
+    input logic                      chan_newer,
+    input logic                      chan_stale,
+    input logic                      chan_hold_pop,
+    input logic                      rx_idle,
+    input logic                      rx_waiting,
+    input logic                      rx_hold_valid,
+    input logic                      rx_hold_start,
+    input logic   [       SEQ_W-1:0] rx_hold_seq,
+    input logic                      rx_newer,
+    input logic                      rx_stale,
+    input logic                      rx_hold_pop
 );
 
   localparam int COUNT_W = 20;
@@ -113,12 +131,89 @@ module dsd_input_buf_checker
   // Streams are only taken for a job or while a started packet drains
   assert_chan_ready_needs_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_chan_tready |-> active || chan_draining)
+      s_axis_chan_tready |-> active || chan_draining || jp_inbuf_drop)
   else $error("dsd_input_buf: channel ready without a job");
 
   assert_rx_ready_needs_job :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axis_rx_tready |-> active || rx_draining)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_rx_tready |-> active || rx_draining || jp_inbuf_drop)
   else $error("dsd_input_buf: sample ready without a job");
+
+  // Sequence numbers: only SEQ + 1 ends the job as FRAMING_ERROR and stays
+  // held, and any other number but SEQ is dropped as stale and counted once
+  logic [SEQ_W-1:0] seq_next;
+  assign seq_next = seq + 1'b1;
+
+  assert_chan_newer_is_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_newer |-> chan_hold_start && chan_hold_seq == seq_next)
+  else $error("dsd_input_buf: channel packet %h ended job %h as framing error", chan_hold_seq, seq);
+
+  assert_rx_newer_is_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_newer |-> rx_hold_start && rx_hold_seq == seq_next)
+  else $error("dsd_input_buf: sample packet %h ended job %h as framing error", rx_hold_seq, seq);
+
+  assert_chan_next_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !jp_flush && chan_waiting && chan_hold_valid && chan_hold_start &&
+      chan_hold_seq == seq_next |-> chan_newer)
+  else $error("dsd_input_buf: channel packet of the next job not held as a framing error");
+
+  assert_rx_next_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !jp_flush && rx_waiting && rx_hold_valid && rx_hold_start &&
+      rx_hold_seq == seq_next |-> rx_newer)
+  else $error("dsd_input_buf: sample packet of the next job not held as a framing error");
+
+  assert_chan_stale_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !jp_flush && chan_waiting && chan_hold_valid && chan_hold_start |->
+      chan_stale == (chan_hold_seq != seq && chan_hold_seq != seq_next))
+  else $error("dsd_input_buf: channel packet %h judged wrongly for job %h", chan_hold_seq, seq);
+
+  assert_rx_stale_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !jp_flush && rx_waiting && rx_hold_valid && rx_hold_start |->
+      rx_stale == (rx_hold_seq != seq && rx_hold_seq != seq_next))
+  else $error("dsd_input_buf: sample packet %h judged wrongly for job %h", rx_hold_seq, seq);
+
+  assert_stale_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_stale || rx_stale |-> active && !jp_flush && !jp_inbuf_drop)
+  else $error("dsd_input_buf: stale packet counted outside a job or during a flush");
+
+  assert_stale_popped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_stale || rx_stale |-> (!chan_stale || chan_hold_pop) && (!rx_stale || rx_hold_pop))
+  else $error("dsd_input_buf: stale start beat counted and kept");
+
+  // Release after a failed status write: only between jobs, the held beats
+  // go, and both streams take every beat while the drop lasts
+  assert_release_between_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_discard |-> !active && !jp_flush && chan_idle && rx_idle)
+  else $error("dsd_input_buf: input released while a job or a flush runs");
+
+  assert_drop_with_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) jp_inbuf_drop |-> jp_inbuf_discard)
+  else $error("dsd_input_buf: drop without discard");
+
+  assert_discard_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_discard |=> !chan_hold_valid && !rx_hold_valid)
+  else $error("dsd_input_buf: held beat kept through a discard");
+
+  assert_drop_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_drop && run |-> s_axis_chan_tready && s_axis_rx_tready)
+  else $error("dsd_input_buf: READY low during the drop");
+
+  assert_drop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_drop |-> !chan_fifo_write && !rx_push && !chan_stale && !rx_stale &&
+      !inbuf_jp_done_valid)
+  else $error("dsd_input_buf: dropped beat went on");
 
   // Outputs hold until taken, except when a flush discards them
   assert_group_held :
@@ -303,5 +398,23 @@ bind dsd_input_buf dsd_input_buf_checker u_input_buf_checker (
     .chan_hold_valid     (u_chan.hold_valid_q),
     .chan_place_beat     (u_chan.write_beat),
     .chan_final_leaving  (u_chan.hold_pop && (u_chan.head_last || u_chan.final_beat)),
-    .rx_ended            (rx_ended)
+    .rx_ended            (rx_ended),
+    .jp_inbuf_discard    (jp_inbuf_discard),
+    .jp_inbuf_drop       (jp_inbuf_drop),
+    .seq                 (seq_q),
+    .chan_idle           (u_chan.state_q == u_chan.ST_IDLE),
+    .chan_waiting        (u_chan.state_q == u_chan.ST_WAIT),
+    .chan_hold_start     (u_chan.hold_q.start),
+    .chan_hold_seq       (u_chan.hold_q.data[u_chan.SEQ_LSB+:SEQ_W]),
+    .chan_newer          (chan_newer),
+    .chan_stale          (chan_stale),
+    .chan_hold_pop       (u_chan.hold_pop),
+    .rx_idle             (u_rx.state_q == u_rx.ST_IDLE),
+    .rx_waiting          (u_rx.state_q == u_rx.ST_WAIT),
+    .rx_hold_valid       (u_rx.hold_valid_q),
+    .rx_hold_start       (u_rx.hold_q.start),
+    .rx_hold_seq         (u_rx.hold_q.seq),
+    .rx_newer            (rx_newer),
+    .rx_stale            (rx_stale),
+    .rx_hold_pop         (u_rx.hold_pop)
 );

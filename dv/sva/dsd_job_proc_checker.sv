@@ -53,7 +53,15 @@ module dsd_job_proc_checker
     input logic     [ NUM_SLOTS-1:0] occupied,
     input logic                      table_fill,
     input logic     [    SLOT_W-1:0] fill_slot,
-    input logic     [    SLOT_W-1:0] head_slot
+    input logic     [    SLOT_W-1:0] head_slot,
+    // Input release after a failed status write
+    input logic                      regs_jp_enable,
+    input logic                      jp_inbuf_discard,
+    input logic                      jp_inbuf_drop,
+    input logic                      halted,
+    input logic                      write_failed,
+    input logic     [             1:0] table_jobs,
+    input logic                      b_error
 );
 
   localparam int FLUSH_SETTLE = 3;
@@ -327,6 +335,29 @@ module dsd_job_proc_checker
   else $error("dsd_job_proc: the oldest slot is empty while another is occupied");
 
   // Cover points: every completion code, in the status record or, for a bus
+  // The input is let go only in a halt after a failed status write, with the
+  // table empty and no abort, and the drop ends when ENABLE reads 1
+  assert_release_when :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_discard |-> halted && write_failed && table_jobs == '0 && !jp_flush &&
+      !jp_regs_aborting && !jp_inbuf_valid)
+  else $error("dsd_job_proc: input released outside an empty halted table");
+
+  assert_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_discard && !regs_jp_enable && !regs_jp_abort |=> jp_inbuf_discard)
+  else $error("dsd_job_proc: input release ended before ENABLE was written");
+
+  assert_drop_until_enable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_drop == (jp_inbuf_discard && !regs_jp_enable))
+  else $error("dsd_job_proc: drop differs from release without ENABLE");
+
+  assert_release_needs_write_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !write_failed ##1 write_failed |-> $past(b_error))
+  else $error("dsd_job_proc: write failure recorded without a failed status write");
+
   // error, in the interrupt it raises instead
   logic status_beat;
   status_e status_code;
@@ -393,5 +424,12 @@ bind dsd_job_proc dsd_job_proc_checker u_job_proc_checker (
     .occupied         (occupied),
     .table_fill       (table_fill),
     .fill_slot        (fill_slot),
-    .head_slot        (head_slot)
+    .head_slot        (head_slot),
+    .regs_jp_enable   (regs_jp_enable),
+    .jp_inbuf_discard (jp_inbuf_discard),
+    .jp_inbuf_drop    (jp_inbuf_drop),
+    .halted           (halted),
+    .write_failed     (write_failed),
+    .table_jobs       (table_jobs),
+    .b_error          (b_error)
 );

@@ -25,6 +25,7 @@ module tb_health;
   localparam int OFFSET_RERUNS = 'h16C;
   localparam int OFFSET_RESUMES = 'h170;
   localparam int OFFSET_DROPPED_LEVELS = 'h174;
+  localparam int OFFSET_STALE_PACKETS = 'h178;
   localparam int OFFSET_END = 'h180;
   localparam int WORDS = (OFFSET_END - OFFSET_S1_CAP_HITS) / 4;
 
@@ -38,6 +39,7 @@ module tb_health;
   logic                                              disp_health_numeric;
   logic                                              inbuf_health_sigma0;
   logic                                              inbuf_health_saturated;
+  logic          [             1:0]                  inbuf_health_stale;
   logic                                              rob_health_erased;
   logic                                              jp_health_job_valid;
   status_e                                           jp_health_job_code;
@@ -72,6 +74,7 @@ module tb_health;
         .disp_health_numeric     (disp_health_numeric),
         .inbuf_health_sigma0     (inbuf_health_sigma0),
         .inbuf_health_saturated  (inbuf_health_saturated),
+        .inbuf_health_stale      (inbuf_health_stale),
         .rob_health_erased       (rob_health_erased),
         .jp_health_job_valid     (jp_health_job_valid),
         .jp_health_job_code      (jp_health_job_code),
@@ -168,6 +171,8 @@ module tb_health;
     steps[word(OFFSET_RERUNS)] = longint'(cls_health_rerun);
     steps[word(OFFSET_RESUMES)] = longint'(cls_health_resume);
     steps[word(OFFSET_DROPPED_LEVELS)] = longint'(qr_health_dropped_levels);
+    steps[word(OFFSET_STALE_PACKETS)] = longint'(inbuf_health_stale[0]) +
+        longint'(inbuf_health_stale[1]);
   endfunction
 
   function automatic void llr_steps(output longint steps[WORDS]);
@@ -297,6 +302,7 @@ module tb_health;
     disp_health_numeric      = 1'b0;
     inbuf_health_sigma0      = 1'b0;
     inbuf_health_saturated   = 1'b0;
+    inbuf_health_stale       = '0;
     rob_health_erased        = 1'b0;
     jp_health_job_valid      = 1'b0;
     jp_health_job_code       = status_e'(random_range(STATUS_CODES - 1));
@@ -323,6 +329,7 @@ module tb_health;
     disp_health_numeric = chance(event_percent);
     inbuf_health_sigma0 = chance(event_percent);
     inbuf_health_saturated = chance(event_percent);
+    inbuf_health_stale = {chance(event_percent), chance(event_percent)};
     rob_health_erased = chance(event_percent);
     jp_health_job_valid = chance(event_percent);
     jp_health_write_error = chance(event_percent);
@@ -354,6 +361,7 @@ module tb_health;
     disp_health_numeric = 1'b1;
     inbuf_health_sigma0 = 1'b1;
     inbuf_health_saturated = 1'b1;
+    inbuf_health_stale = 2'b11;
     rob_health_erased = 1'b1;
     jp_health_job_valid = 1'b1;
     jp_health_job_code = STATUS_OK;
@@ -421,6 +429,15 @@ module tb_health;
              counters[0][word(
                  OFFSET_JOBS_BY_CODE
              )+int'(STATUS_BUS_ERROR)]
+             ));
+      end
+      if (counters[0][word(OFFSET_STALE_PACKETS)] != ((offset >= 0) ? 32'd2 : 32'd0)) begin
+        fail($sformatf(
+             "stale packets on both streams at clear offset %0d: STALE_PACKETS reads %0d",
+             offset,
+             counters[0][word(
+                 OFFSET_STALE_PACKETS
+             )]
              ));
       end
       if (counters[0][word(OFFSET_NODE_VISITS)] != ((offset >= 1) ? 32'd5 : 32'd0)) begin

@@ -1,4 +1,4 @@
-// Input buffer unit test: framing, errors, time-out, lead, flush and reset
+// Input buffer unit test: framing, sequence numbers, errors, time-out, lead, flush, release and reset
 module tb_input_buf;
   import dsd_pkg::*;
 
@@ -64,6 +64,10 @@ module tb_input_buf;
     bit lead_chan;
     int exact_code;
     int gap;
+    // Age of a stale packet put before the job's own, SEQ minus its number;
+    // negative draws one
+    int stale_age;
+    int stale_length;
   } job_s;
 
   typedef struct {
@@ -91,6 +95,8 @@ module tb_input_buf;
     bit timeout;
     int records;
     int start;
+    int stale;
+    bit late_start;
   } stream_result_s;
 
   logic clk;
@@ -124,6 +130,9 @@ module tb_input_buf;
   logic rot_inbuf_ready;
   rx_t inbuf_rot_rx;
   logic inbuf_idle;
+  logic jp_inbuf_discard;
+  logic jp_inbuf_drop;
+  logic [1:0] inbuf_health_stale;
 
   dsd_input_buf dut (
       .clk                (clk),
@@ -146,13 +155,16 @@ module tb_input_buf;
       .inbuf_jp_done_valid(inbuf_jp_done_valid),
       .inbuf_jp_done      (inbuf_jp_done),
       .regs_inbuf_timeout (regs_inbuf_timeout),
+      .jp_inbuf_discard   (jp_inbuf_discard),
+      .jp_inbuf_drop      (jp_inbuf_drop),
       .inbuf_qr_valid     (inbuf_qr_valid),
       .qr_inbuf_ready     (qr_inbuf_ready),
       .inbuf_qr_group     (inbuf_qr_group),
       .inbuf_rot_valid    (inbuf_rot_valid),
       .rot_inbuf_ready    (rot_inbuf_ready),
       .inbuf_rot_rx       (inbuf_rot_rx),
-      .inbuf_idle         (inbuf_idle)
+      .inbuf_idle         (inbuf_idle),
+      .inbuf_health_stale (inbuf_health_stale)
   );
 
   // Stimulus of the current phase
@@ -198,6 +210,15 @@ module tb_input_buf;
   int timeout_value;
   logic [SEQ_W-1:0] seq_now;
   int code_seen[8];
+
+  // Stale packets counted by the block and by the model, channel at index 1
+  int stale_seen[2];
+  int stale_expected[2];
+  int stale_slack[2];
+  bit stale_exact;
+  int stale_total;
+  int drop_stalls;
+  int stale_ages[5] = '{1, 2, 32767, 32768, 16'hFFFE};
 
   initial begin
     clk = 1'b0;
@@ -305,10 +326,11 @@ module tb_input_buf;
 
   // A short packet of random length with a given sequence number
   task automatic build_extra_packet(input bit is_chan, input logic [SEQ_W-1:0] seq,
-                                    output beat_s packet[$]);
-    int length;
+                                    output beat_s packet[$], input int length = 0);
     packet.delete();
-    length = 1 + $urandom % 20;
+    if (length <= 0) begin
+      length = 1 + $urandom % 20;
+    end
     for (int i = 0; i < length; i++) begin
       logic [AXIS_W-1:0] data;
       logic [RX_TUSER_W-1:0] user;
@@ -381,8 +403,19 @@ module tb_input_buf;
       end
       MUT_STALE_BEFORE: begin
         logic [SEQ_W-1:0] distance;
-        distance = (at % 3 == 0) ? 16'd32767 : SEQ_W'(1 + $urandom % 32767);
-        build_extra_packet(is_chan, seq - distance, extra);
+        // Ages 1, 2, 32,767 and 32,768, two ahead (SEQ + 2), or any but SEQ and SEQ + 1
+        case (at % 6)
+          0: distance = 16'd32767;
+          1: distance = 16'd32768;
+          2: distance = 16'd1;
+          3: distance = 16'd2;
+          4: distance = 16'hFFFE;
+          default: distance = SEQ_W'(1 + $urandom % 65534);
+        endcase
+        if (job.stale_age >= 0) begin
+          distance = SEQ_W'(job.stale_age);
+        end
+        build_extra_packet(is_chan, seq - distance, extra, job.stale_length);
         foreach (extra[i]) begin
           append_beat(is_chan, extra[i]);
         end
@@ -487,22 +520,25 @@ module tb_input_buf;
         cursor++;
         continue;
       end
+      // Only SEQ is the job's and SEQ + 1 the next job's; any other number is stale
       distance = job.seq - beat_seq(is_chan, beat);
       if (distance == 0) begin
         break;
       end
-      if (!distance[SEQ_W-1]) begin
-        cursor = drop_rest(is_chan, cursor);
-        continue;
+      if (distance == '1) begin
+        result.newer = 1;
+        return result;
       end
-      result.newer = 1;
-      return result;
+      result.stale++;
+      cursor = drop_rest(is_chan, cursor);
     end
     result.start = cursor;
 
+    // A start beat that comes after the job timed out is stale for the next job
     if (get_beat(is_chan, cursor).timeout_gap) begin
       result.never = 1;
       result.timeout = 1;
+      result.late_start = 1;
       cursor = drop_rest(is_chan, cursor);
       return result;
     end
@@ -612,6 +648,18 @@ module tb_input_buf;
     slot = job_index % NUM_SLOTS;
     chan_result = model_stream(1, job, model_chan_cursor);
     rx_result = model_stream(0, job, model_rx_cursor);
+    stale_expected[1] += chan_result.stale;
+    stale_expected[0] += rx_result.stale;
+    if (job_index + 1 < jobs.size()) begin
+      stale_expected[1] += int'(chan_result.late_start);
+      stale_expected[0] += int'(rx_result.late_start);
+    end
+    // A job abandoned on one stream may end before its packet on the other
+    // stream has started, and the next job then drops that packet as stale
+    if (chan_result.newer || rx_result.newer || chan_result.timeout || rx_result.timeout) begin
+      stale_slack[1] += int'(!chan_result.newer && !chan_result.never);
+      stale_slack[0] += int'(!rx_result.newer && !rx_result.never);
+    end
     framing = chan_result.newer || rx_result.newer;
     timeout = chan_result.timeout || rx_result.timeout;
     done.slot = SLOT_W'(slot);
@@ -723,6 +771,8 @@ module tb_input_buf;
     job.lead_chan = $urandom % 2;
     job.exact_code = -1;
     job.gap = 0;
+    job.stale_age = -1;
+    job.stale_length = 0;
     seq_now = seq_now + 1'b1;
     return job;
   endfunction
@@ -906,6 +956,31 @@ module tb_input_buf;
     end
   end
 
+  // Stale packet taps, and READY during a drop
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stale_seen[1] += int'(inbuf_health_stale[0]);
+      stale_seen[0] += int'(inbuf_health_stale[1]);
+      stale_total += int'(inbuf_health_stale[0]) + int'(inbuf_health_stale[1]);
+      if (jp_inbuf_drop && ((s_axis_chan_tvalid && !s_axis_chan_tready) ||
+                            (s_axis_rx_tvalid && !s_axis_rx_tready))) begin
+        drop_stalls++;
+      end
+    end
+  end
+
+  task automatic check_stale(input string name);
+    for (int stream = 0; stream < 2; stream++) begin
+      if (stale_seen[stream] < stale_expected[stream] ||
+          stale_seen[stream] > stale_expected[stream] + stale_slack[stream]) begin
+        $error("tb_input_buf: phase %s counted %0d %s stale packets, expected %0d to %0d", name,
+               stale_seen[stream], (stream == 1) ? "channel" : "sample", stale_expected[stream],
+               stale_expected[stream] + stale_slack[stream]);
+        errors++;
+      end
+    end
+  endtask
+
   // Done reports
   always @(posedge clk) begin
     if (rst_n && inbuf_jp_done_valid && !flushing) begin
@@ -1044,6 +1119,10 @@ module tb_input_buf;
     jobs_accepted = 0;
     filler_seen_job_group = -1;
     filler_seen_job_rx = -1;
+    stale_seen = '{0, 0};
+    stale_expected = '{0, 0};
+    stale_slack = '{0, 0};
+    stale_exact = 1;
   endtask
 
   task automatic run_phase(input string name);
@@ -1072,7 +1151,11 @@ module tb_input_buf;
       $error("tb_input_buf: phase %s ends with the block not idle", name);
       errors++;
     end
-    $display("tb_input_buf: phase %s passed %0d jobs at cycle %0d", name, jobs.size(), cycle);
+    if (stale_exact) begin
+      check_stale(name);
+    end
+    $display("tb_input_buf: phase %s passed %0d jobs, %0d and %0d stale, at cycle %0d", name,
+             jobs.size(), stale_seen[1], stale_seen[0], cycle);
   endtask
 
   task automatic do_reset(input int cycles);
@@ -1292,6 +1375,178 @@ module tb_input_buf;
     end
   endtask
 
+  // Wait for a condition with a cycle limit
+  task automatic wait_taken(input bit is_chan, input int count, input string what);
+    int guard;
+    guard = 0;
+    while ((is_chan ? chan_seen : rx_seen) < count) begin
+      @(posedge clk);
+      guard++;
+      if (guard > PHASE_GUARD) begin
+        $fatal(1, "tb_input_buf: %s never happened", what);
+      end
+    end
+  endtask
+
+  task automatic wait_all_sent(input string what);
+    int guard;
+    guard = 0;
+    while (chan_sent < chan_beats.size() || rx_sent < rx_beats.size()) begin
+      @(posedge clk);
+      guard++;
+      if (guard > PHASE_GUARD) begin
+        $fatal(1, "tb_input_buf: %s: beats left with the sender", what);
+      end
+    end
+  endtask
+
+  // Release after a failed status write. Job A runs and the start beat of the
+  // next job's packet is held behind it on the chosen streams (bit 1 channel,
+  // bit 0 samples). Variant 0 opens the drop window: the held beats go, the
+  // rest of the packets and more packets are taken and dropped. Variant 1 is
+  // a restart written before the table emptied: the held beats go and nothing
+  // is taken. Variant 2 resets in the middle of the drop. After the release
+  // the jobs from A on are sent again and must end OK.
+  task automatic release_phase(input int variant, input bit [1:0] streams);
+    job_s job;
+    job_s next;
+    beat_s packet[$];
+    int old_jobs;
+    int guard;
+    string name;
+    name = $sformatf("release %0d streams %b", variant, streams);
+    clear_phase();
+    chan_valid_percent = 100;
+    rx_valid_percent   = 100;
+    qr_ready_percent   = 100;
+    rot_ready_percent  = 100;
+    job = new_job(MUT_NONE, MUT_NONE);
+    job.symbols = 1;
+    job.prbs = 2;
+    job.exact_code = STATUS_OK;
+    jobs.push_back(job);
+    next = new_job(MUT_NONE, MUT_NONE);
+    append_packet(1, job, MUT_NONE, 0, 0);
+    append_packet(0, job, MUT_NONE, 0, 0);
+    if (streams[1]) begin
+      build_chan(next, next.seq, packet);
+      foreach (packet[i]) chan_beats.push_back(packet[i]);
+    end
+    if (streams[0]) begin
+      build_rx(next, next.seq, packet);
+      foreach (packet[i]) rx_beats.push_back(packet[i]);
+    end
+    model_phase();
+    drivers_on = 1;
+    wait_taken(1, chan_total(job) + int'(streams[1]), {name, ": channel start beat held"});
+    wait_taken(0, rx_total(job) + int'(streams[0]), {name, ": sample start beat held"});
+    guard = 0;
+    while (jobs_done < 1 || expect_groups.size() != 0 || expect_rx.size() != 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > PHASE_GUARD) begin
+        $fatal(1, "tb_input_buf: %s: job A stuck", name);
+      end
+    end
+    repeat (4) @(posedge clk);
+    if (dut.u_chan.hold_valid_q !== streams[1] || dut.u_rx.hold_valid_q !== streams[0]) begin
+      $error("tb_input_buf: %s: held beats %b%b before the release", name,
+             dut.u_chan.hold_valid_q, dut.u_rx.hold_valid_q);
+      errors++;
+    end
+
+    drop_stalls = 0;
+    if (variant == 1) begin
+      jp_inbuf_discard <= 1'b1;
+      @(posedge clk);
+      jp_inbuf_discard <= 1'b0;
+      repeat (20) @(posedge clk);
+      if ((streams[1] && chan_seen != chan_total(job) + 1) ||
+          (streams[0] && rx_seen != rx_total(job) + 1)) begin
+        $error("tb_input_buf: %s: beats taken on a discard without a drop", name);
+        errors++;
+      end
+    end else begin
+      // Packets of every kind during the drop, none of them counted
+      build_extra_packet(1, job.seq - 1'b1, packet, 40);
+      foreach (packet[i]) chan_beats.push_back(packet[i]);
+      build_extra_packet(0, job.seq, packet, 30);
+      foreach (packet[i]) rx_beats.push_back(packet[i]);
+      append_beat(1, make_beat(random_data(), 1'b1, '0));
+      append_beat(0, make_beat(random_data(), 1'b0, '0));
+      jp_inbuf_discard <= 1'b1;
+      jp_inbuf_drop    <= 1'b1;
+      if (variant == 2) begin
+        repeat (5 + $urandom % 20) @(posedge clk);
+        drivers_on = 0;
+        rst_n <= 1'b0;
+        jp_inbuf_discard <= 1'b0;
+        jp_inbuf_drop    <= 1'b0;
+        repeat (2) @(posedge clk);
+        clear_phase();
+        rst_n <= 1'b1;
+        @(posedge clk);
+        if (dut.u_chan.hold_valid_q || dut.u_rx.hold_valid_q || s_axis_chan_tready ||
+            s_axis_rx_tready) begin
+          $error("tb_input_buf: %s: input taken after the reset without a job", name);
+          errors++;
+        end
+        $display("tb_input_buf: phase %s passed at cycle %0d", name, cycle);
+        return;
+      end
+      wait_all_sent(name);
+      repeat (3) @(posedge clk);
+      jp_inbuf_drop <= 1'b0;
+      @(posedge clk);
+      jp_inbuf_discard <= 1'b0;
+      @(posedge clk);
+      if (drop_stalls != 0) begin
+        $error("tb_input_buf: %s: READY low in %0d cycles of the drop", name, drop_stalls);
+        errors++;
+      end
+      if (dut.u_chan.hold_valid_q || dut.u_rx.hold_valid_q) begin
+        $error("tb_input_buf: %s: a beat is held after the drop", name);
+        errors++;
+      end
+    end
+    if (jobs_done != 1 || stale_seen[1] != 0 || stale_seen[0] != 0) begin
+      $error("tb_input_buf: %s: %0d jobs done and %0d stale packets before the re-run", name,
+             jobs_done, stale_seen[1] + stale_seen[0]);
+      errors++;
+    end
+
+    // The jobs from A on are sent again. What the sender still holds of the
+    // next packet arrives without its start beat and is dropped.
+    old_jobs = jobs.size();
+    model_chan_cursor = chan_seen;
+    model_rx_cursor = rx_seen;
+    seq_now = job.seq;
+    for (int j = 0; j < 3; j++) begin
+      job_s again;
+      again = new_job(MUT_NONE, MUT_NONE);
+      again.symbols = 1;
+      again.prbs = 2;
+      again.exact_code = STATUS_OK;
+      jobs.push_back(again);
+      append_packet(1, again, MUT_NONE, 0, old_jobs + j);
+      append_packet(0, again, MUT_NONE, 0, old_jobs + j);
+    end
+    for (int j = old_jobs; j < jobs.size(); j++) begin
+      model_job(j);
+    end
+    guard = 0;
+    while (jobs_done < jobs.size() || expect_groups.size() != 0 || expect_rx.size() != 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > PHASE_GUARD) begin
+        $fatal(1, "tb_input_buf: %s: re-run jobs stuck", name);
+      end
+    end
+    repeat (5) @(posedge clk);
+    check_stale(name);
+    $display("tb_input_buf: phase %s passed at cycle %0d", name, cycle);
+  endtask
+
   // Random mutation mix
   function automatic int pick_mutation();
     int roll;
@@ -1311,6 +1566,10 @@ module tb_input_buf;
     monitor_cycle = 0;
     jp_cfg = '0;
     jp_flush = 1'b0;
+    jp_inbuf_discard = 1'b0;
+    jp_inbuf_drop = 1'b0;
+    stale_total = 0;
+    drop_stalls = 0;
     jp_inbuf_slot = '0;
     drivers_on = 0;
     flushing = 0;
@@ -1375,7 +1634,12 @@ module tb_input_buf;
         job = new_job(pick_mutation(), pick_mutation());
         job.reject = ($urandom % 6 == 0);
         job.lead = ($urandom % 3 == 0) ? $urandom % 100 : 0;
-        if ($urandom % 5 == 0) begin
+        // A lost packet ends its job at a time that depends on the other
+        // stream, so there the model cannot tell which job judges a packet
+        // two ahead, and a jump would time out every later job
+        if (job.chan_mutation == MUT_LOST || job.rx_mutation == MUT_LOST) begin
+          job.stale_age = 1 + $urandom % 32768;
+        end else if ($urandom % 5 == 0) begin
           seq_now = seq_now + SEQ_W'($urandom % 1000);
         end
         jobs.push_back(job);
@@ -1384,19 +1648,63 @@ module tb_input_buf;
       run_phase("random");
     end
 
-    // Sequence numbers half the range apart count as newer
+    // Stale packets of every age on each stream, with the other stream
+    // leading. With SEQ = 40000 the packets are numbered 39999, 39998, 7233,
+    // 7232 and 40002, and none of them may hold up a later job.
+    chan_valid_percent = 100;
+    rx_valid_percent   = 100;
+    qr_ready_percent   = 100;
+    rot_ready_percent  = 100;
     clear_phase();
-    begin
+    seq_now = 16'd40000;
+    foreach (stale_ages[a]) begin
+      for (int stream = 0; stream < 2; stream++) begin
+        job_s job;
+        job = new_job((stream == 1) ? MUT_STALE_BEFORE : MUT_NONE,
+                      (stream == 0) ? MUT_STALE_BEFORE : MUT_NONE);
+        job.stale_age = stale_ages[a];
+        job.lead = 40 + $urandom % 80;
+        job.lead_chan = (stream == 0);
+        job.exact_code = STATUS_OK;
+        jobs.push_back(job);
+      end
+    end
+    for (int j = 0; j < 4; j++) begin
       job_s job;
-      jobs.push_back(new_job(MUT_NONE, MUT_NONE));
-      job = new_job(MUT_LOST, MUT_LOST);
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+    end
+    run_phase("stale ages");
+    if (stale_seen[1] != $size(stale_ages) || stale_seen[0] != $size(stale_ages)) begin
+      $error("tb_input_buf: %0d channel and %0d sample stale packets counted, expected %0d each",
+             stale_seen[1], stale_seen[0], $size(stale_ages));
+      errors++;
+    end
+
+    // The next job's packet (SEQ + 1) on either stream while the other stream
+    // sits at its lead: the job ends as FRAMING_ERROR and the next job takes
+    // the held packet
+    clear_phase();
+    for (int stream = 0; stream < 2; stream++) begin
+      job_s job;
+      job = new_job((stream == 1) ? MUT_LOST : MUT_NONE, (stream == 0) ? MUT_LOST : MUT_NONE);
+      job.symbols = 2;
+      job.prbs = 8;
       job.exact_code = STATUS_FRAMING_ERROR;
       jobs.push_back(job);
-      seq_now = job.seq + 16'd32768;
-      jobs.push_back(new_job(MUT_NONE, MUT_NONE));
-      jobs.push_back(new_job(MUT_NONE, MUT_NONE));
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.lead = 300;
+      job.lead_chan = (stream == 0);
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
     end
-    run_phase("half range");
+    jobs.push_back(new_job(MUT_NONE, MUT_NONE));
+    run_phase("next job's packet");
+    if (stale_seen[1] != 0 || stale_seen[0] != 0) begin
+      $error("tb_input_buf: the next job's packet was counted as stale");
+      errors++;
+    end
 
     // First error wins: an early short channel packet, then a lost sample packet
     clear_phase();
@@ -1852,6 +2160,83 @@ module tb_input_buf;
       play_phase("reset with channel lead");
     end
 
+    // Stale packets dropped while the job's channel packet waits at its lead,
+    // and a stale channel packet longer than the lead dropped at full rate
+    // before any sample
+    clear_phase();
+    for (int kind = 0; kind < 2; kind++) begin
+      job_s job;
+      job = new_job((kind == 1) ? MUT_STALE_BEFORE : MUT_NONE,
+                    (kind == 0) ? MUT_STALE_BEFORE : MUT_NONE);
+      job.symbols = 2;
+      job.prbs = 6;
+      job.stale_age = (kind == 0) ? 2 : 32768;
+      job.stale_length = (kind == 0) ? 20 : 3 * CHAN_LEAD_START;
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+    end
+    for (int j = 0; j < 2; j++) begin
+      int chan_start;
+      int rx_start;
+      int own_start;
+      append_job(j, chan_start, rx_start);
+      own_start = chan_start + ((j == 1) ? jobs[j].stale_length : 0);
+      chan_beats[chan_start].after_job = j;
+      rx_beats[rx_start].after_job = j;
+      rx_beats[rx_start].gap = 400;
+      for (int i = chan_start + 1; i < own_start; i++) begin
+        chan_beats[i].no_stall = 1;
+      end
+      for (int i = own_start + 2; i < own_start + CHAN_LEAD_START; i++) begin
+        chan_beats[i].no_stall = 1;
+      end
+    end
+    play_phase("stale during the lead");
+
+    // Release after a failed status write
+    for (int variant = 0; variant < 3; variant++) begin
+      for (int streams = 1; streams < 4; streams++) begin
+        release_phase(variant, 2'(streams));
+      end
+    end
+
+    // A stale start beat on both streams in the first cycle after a reset
+    drivers_on = 0;
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    clear_phase();
+    begin
+      job_s job;
+      beat_s packet[$];
+      int chan_start;
+      int rx_start;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+      build_extra_packet(1, job.seq - 16'd3, packet, 5);
+      foreach (packet[i]) chan_beats.push_back(packet[i]);
+      build_extra_packet(0, job.seq + 16'd7, packet, 5);
+      foreach (packet[i]) rx_beats.push_back(packet[i]);
+      append_job(0, chan_start, rx_start);
+    end
+    rst_n <= 1'b1;
+    #1;
+    s_axis_chan_tvalid <= 1'b1;
+    s_axis_chan_tdata  <= chan_beats[0].data;
+    s_axis_chan_tlast  <= chan_beats[0].last;
+    s_axis_chan_tuser  <= chan_beats[0].user[CHAN_TUSER_W-1:0];
+    s_axis_rx_tvalid   <= 1'b1;
+    s_axis_rx_tdata    <= rx_beats[0].data;
+    s_axis_rx_tlast    <= rx_beats[0].last;
+    s_axis_rx_tuser    <= rx_beats[0].user;
+    play_phase("stale beat after reset");
+    if (stale_seen[1] != 1 || stale_seen[0] != 1) begin
+      $error("tb_input_buf: stale beats after reset counted %0d and %0d, expected 1 each",
+             stale_seen[1], stale_seen[0]);
+      errors++;
+    end
+
+    $display("tb_input_buf: %0d stale packets counted in all", stale_total);
     $display("tb_input_buf: codes seen OK %0d LENGTH %0d FRAMING %0d TIMEOUT %0d", code_seen[0],
              code_seen[3], code_seen[4], code_seen[5]);
     if (code_seen[STATUS_LENGTH_ERROR] == 0 || code_seen[STATUS_FRAMING_ERROR] == 0 ||

@@ -145,6 +145,8 @@ module tb_job_proc;
   logic                        pack_jp_done_valid;
   out_done_t                   pack_jp_done;
   logic                        units_jp_idle;
+  logic                        jp_inbuf_discard;
+  logic                        jp_inbuf_drop;
 
   // Ring as software keeps it
   fields_t                     ring_fields           [MAX_RING];
@@ -326,6 +328,8 @@ module tb_job_proc;
       .pack_jp_done_valid   (pack_jp_done_valid),
       .pack_jp_done         (pack_jp_done),
       .units_jp_idle        (units_jp_idle),
+      .jp_inbuf_discard     (jp_inbuf_discard),
+      .jp_inbuf_drop        (jp_inbuf_drop),
       .jp_health_fetch_error(jp_health_fetch_error)
   );
 
@@ -987,6 +991,32 @@ module tb_job_proc;
     end
   end
 
+  // Input release after a failed status write: from the first cycle in which
+  // the halted table is empty, outside an abort, the held input is discarded,
+  // and beats are dropped while CTRL.ENABLE reads 0
+  int release_cycles;
+  int drop_cycles;
+  int discard_enabled_cycles;
+  int fetch_halt_cycles;
+
+  always @(posedge clk) begin
+    bit expect_release;
+    if (rst_n) begin
+      expect_release = write_failed && jp_regs_halted && !jp_regs_busy && !jp_regs_aborting;
+      if (jp_inbuf_discard !== expect_release) begin
+        fail($sformatf("input discard %b, expected %b", jp_inbuf_discard, expect_release));
+      end
+      if (jp_inbuf_drop !== (expect_release && !regs_jp_enable)) begin
+        fail($sformatf("input drop %b, expected %b with CTRL.ENABLE %b", jp_inbuf_drop,
+                       expect_release && !regs_jp_enable, regs_jp_enable));
+      end
+      release_cycles += int'(expect_release);
+      drop_cycles += int'(expect_release && !regs_jp_enable);
+      discard_enabled_cycles += int'(expect_release && regs_jp_enable);
+      fetch_halt_cycles += int'(jp_regs_halted && !write_failed && !jp_regs_busy);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // AXI4-Lite driver
 
@@ -1143,7 +1173,7 @@ module tb_job_proc;
     // Every ready and valid output is low while the reset is held
     if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid ||
         m_axi_arvalid || m_axi_awvalid || m_axi_wvalid || m_axi_rready || m_axi_bready ||
-        jp_inbuf_valid || jp_flush || irq) begin
+        jp_inbuf_valid || jp_flush || jp_inbuf_discard || jp_inbuf_drop || irq) begin
       fail("a ready or valid output is high in reset");
     end
     jobs.delete();
@@ -1482,6 +1512,71 @@ module tb_job_proc;
     lite_write(REG_CTRL, 32'h1);
     wait_ring_idle(20000);
     check_and_clear_irq("write error restart");
+  endtask
+
+  // CTRL.ENABLE written again while the jobs behind the failed status write
+  // still run: the held input is discarded when the table empties, and
+  // nothing is dropped
+  task automatic run_write_error_early_enable();
+    int victim;
+    int discards_before;
+    int drops_before;
+    discards_before = discard_enabled_cycles;
+    drops_before = drop_cycles;
+    input_cycles_min = 150;
+    input_cycles_max = 250;
+    victim = sw_tail;
+    u_mem.write_error[RING_BASE+32'(victim*64+48)] = RESP_SLVERR;
+    for (int job = 0; job < 3; job++) begin
+      post_job(random_good());
+    end
+    while (!jp_regs_halted) @(posedge clk);
+    while (regs_jp_enable) @(posedge clk);
+    repeat (2) @(posedge clk);
+    if (!jp_regs_busy) begin
+      fail("early enable: the table was empty before ENABLE could be written");
+    end
+    lite_write(REG_CTRL, 32'h1);
+    wait_ring_idle(20000);
+    check_and_clear_irq("write error, early enable");
+    if (discard_enabled_cycles - discards_before != 1 || drop_cycles != drops_before) begin
+      fail($sformatf("early enable: %0d discard cycles and %0d drop cycles, expected 1 and 0",
+                     discard_enabled_cycles - discards_before, drop_cycles - drops_before));
+    end
+    input_cycles_min = 0;
+    input_cycles_max = 30;
+  endtask
+
+  // Reset in the middle of the drop window, then a normal ring
+  task automatic run_reset_in_drop();
+    int victim;
+    int waited;
+    lite_write(REG_CTRL, 32'h1);
+    victim = sw_tail;
+    u_mem.write_error[RING_BASE+32'(victim*64+48)] = RESP_DECERR;
+    for (int job = 0; job < 2; job++) begin
+      post_job(random_good());
+    end
+    waited = 0;
+    while (!jp_inbuf_drop && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!jp_inbuf_drop) begin
+      fail("reset in drop: the drop window never opened");
+    end
+    repeat ($urandom_range(0, 20)) @(posedge clk);
+    reset_block($urandom_range(1, 4));
+    if (jp_inbuf_discard || jp_inbuf_drop) begin
+      fail("reset in drop: the input release outlived the reset");
+    end
+    setup_ring(8);
+    lite_write(REG_CTRL, 32'h1);
+    for (int job = 0; job < 3; job++) begin
+      post_job(random_good());
+    end
+    wait_ring_idle(20000);
+    check_and_clear_irq("after reset in drop");
   endtask
 
   task automatic run_back_to_back();
@@ -1932,6 +2027,10 @@ module tb_job_proc;
     void'($urandom(seed));
     errors = 0;
     cycle = 0;
+    release_cycles = 0;
+    drop_cycles = 0;
+    discard_enabled_cycles = 0;
+    fetch_halt_cycles = 0;
     aborted_jobs = 0;
     own_code_in_abort = 0;
     completions = 0;
@@ -1982,6 +2081,7 @@ module tb_job_proc;
     $display("tb_job_proc: fetch errors done, %0d jobs", completions);
     run_write_error(RESP_SLVERR);
     run_write_error(RESP_DECERR);
+    run_write_error_early_enable();
     $display("tb_job_proc: write errors done, %0d jobs", completions);
     run_back_to_back();
     for (int round = 0; round < 12; round++) begin
@@ -2008,12 +2108,20 @@ module tb_job_proc;
     run_same_cycle_access();
     set_traffic(50);
     run_reset_in_traffic();
+    run_reset_in_drop();
     set_traffic(60);
     run_wrap();
     run_random_mix(60);
 
     if (u_mem.errors != 0) begin
       errors += u_mem.errors;
+    end
+    $display("tb_job_proc: input released %0d cycles, dropped %0d, discarded with ENABLE set %0d",
+             release_cycles, drop_cycles, discard_enabled_cycles);
+    $display("tb_job_proc: %0d cycles halted on a fetch error with the table empty",
+             fetch_halt_cycles);
+    if (drop_cycles == 0 || discard_enabled_cycles == 0 || fetch_halt_cycles == 0) begin
+      fail("the input release, its early-enable case or a fetch-error halt was never seen");
     end
     if (fetch_error_pulses != fetch_errors_injected) begin
       fail(

@@ -59,6 +59,15 @@ that job leaves the input buffer. ``pack_jp_done`` reports that a job's packet
 has closed, with its RE counts. A job that is not rejected completes when both
 have arrived. Status writes, RING_HEAD and interrupts follow ring order.
 
+After a failed status write the job processor lets go of the input (interface
+chapter, "Errors"). ``jp_inbuf_discard`` is high while the halted table is
+empty outside an abort, and it clears the holding registers of both intakes.
+``jp_inbuf_drop`` is the same signal gated by CTRL.ENABLE = 0, and while it is
+high both intakes hold READY high and drop every beat. Both are combinational
+from job processor registers, so the discard comes in the first cycle in which
+the table is empty. Every start beat that an intake drops as stale raises its
+bit of ``inbuf_health_stale`` for one cycle, which feeds STALE_PACKETS.
+
 Group and RE flow
 -----------------
 

@@ -431,6 +431,17 @@ the host sends the packets of jobs 10, 11, 12 and on. After a halt on a failed
 descriptor fetch alone nothing is discarded, because the failed descriptor's
 packets are still owed once.
 
+The held start beats are discarded in the first cycle in which the table is
+empty and no abort runs (STATUS.BUSY and STATUS.ABORTING read 0). From that
+cycle on READY stays high on both streams, and it falls again in the first
+cycle in which CTRL.ENABLE reads 1, which is the cycle after the edge that
+accepts the write. If software wrote CTRL.ENABLE = 1 before the table became
+empty, the held beats are still discarded in that cycle, but no beat is taken
+and dropped. CTRL.ABORT written during the drop is ignored like any abort with
+an empty table, and one written at the edge where the last job leaves runs
+first, so the drop starts when it is done. A reset ends the drop and clears the
+held beats, as it does at any time.
+
 Health counters
 ---------------
 
@@ -476,6 +487,13 @@ Offset           Name                 Counts
 
 VOTES, RERUNS, RESUMES and DROPPED_LEVELS belong to interference mode, and
 jobs with NI = 0 never change them.
+
+A stale packet counts when the running job drops its start beat, at the
+earliest in the cycle after the block takes that beat, and a rejected job's
+drain counts as well. No start beat is judged while an abort drains the
+streams, so a packet left over from an abort counts only when a later job drops
+it. Packets dropped after a failed status write and the rest of a packet whose
+start beat came before a reset are never counted.
 
 Engine results and their flags, prunes and visits (the fields of the detection
 chapter's engine result) count when the LLR unit takes the result from an

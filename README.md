@@ -226,17 +226,6 @@ minutes (1,531 s) on 8 cores.
   and value"), so stage 1 can miss a cheaper leaf sibling. The measured bound
   is 1.97 LLR (0.024·w), and such REs show as counter paths below the stage-1
   metric (160 of 20,160 REs in `target_ber`).
-- A stale sample packet exactly 32,767 jobs old, left to the next job because
-  its own job ended early on the channel stream, counts as newer for that job.
-  Every later job then ends as FRAMING_ERROR with its REs erased until a
-  reset, while the model drops the packet. The interface chapter does not say
-  which is right. The fuzz test does not draw this case.
-- After a failed status write, the jobs behind it in the table run again once
-  the ring is restarted, so their packets must be sent again. When a later
-  job's first beat is already held by the block at the restart, the resent job
-  sees a newer packet and ends as FRAMING_ERROR (19 of 114 mid-batch write
-  errors in `make fuzz`). The model and the RTL agree, but the interface
-  chapter does not state it.
 - The channel lead stops at the end of a job: the next job's channel packet
   waits with the sender until the current job's input has ended, apart from
   its first beat.

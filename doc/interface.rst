@@ -264,7 +264,8 @@ Jobs take their input packets in ring order, one job at a time. A job's input
 starts when the previous job's input has ended: both packets complete, the
 previous job ended early (short packet, time-out, the next job's sequence
 number), or it was rejected and its packets drained. Stream READY is low while no job is
-taking input, so packets that arrive early wait with the sender.
+taking input, so packets that arrive early wait with the sender. The one
+exception is the drop after a failed status write (see `Errors`_).
 
 The two streams are independent, and the sender must drive them so. Either
 stream may lead the other by a fixed amount. Past it, the block holds that

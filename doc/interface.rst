@@ -1,11 +1,12 @@
 Interface
 =========
 
-Doune-SD is seen through five bus interfaces and one interrupt line, all on one
+Doune-SD is seen through six bus interfaces and one interrupt line, all on one
 clock. Software places 64-byte job descriptors in a ring in memory and moves
 the ring tail forward. The block fetches each descriptor, takes one channel
-packet and one received-sample packet per job from its two input streams, and
-sends one LLR packet per job on its output stream. When a job's packet has
+packet and one received-sample packet per job from its input streams, and
+sends one LLR packet per job on its output stream. An iterative job also takes
+one a-priori packet on a third input stream. When a job's packet has
 closed, the block writes the job's status into the descriptor and raises an
 interrupt. Field widths and offsets below are also in ``rtl/dsd_pkg.sv`` and
 ``sw/dsd_regs.h``.
@@ -18,7 +19,7 @@ Port         Dir   Description
 ============ ===== ==============================================================
 ``clk``      in    The only clock, 320 MHz.
 ``rst_n``    in    Active-low reset. It is asserted asynchronously and released
-                   through a synchronizer, and it is the ARESETn of all five
+                   through a synchronizer, and it is the ARESETn of all six
                    interfaces.
 ``irq``      out   Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``.
 ============ ===== ==============================================================
@@ -31,6 +32,13 @@ read before they are written. AXI transactions in flight are abandoned, so the
 memory and the stream peers must be reset together with the block. The first
 clock edge after the synchronized reset releases can already accept an
 AXI4-Lite request and a stream beat.
+
+The a-priori stream is one of those streams, and its TREADY is low in reset
+like the others. Because no job takes input before a descriptor has been
+fetched after reset, a beat that the sender offers on the a-priori stream in
+the first cycle after reset waits with the sender, and is judged by the
+sequence rule of the first job that takes input. Reset empties the a-priori
+FIFO and discards an a-priori beat that the block held, without counting it.
 
 AXI4-Lite slave (``s_axil_*``)
 ------------------------------
@@ -98,6 +106,41 @@ PRB_COUNT * 12`` beats in RE order (symbol, then PRB, then subcarrier). Antenna
 the packet's first beat and ``tuser[16:1]`` carries the job sequence number on
 that beat. ``tlast`` marks the last beat.
 
+A-priori stream (``s_axis_apri_*``)
+-----------------------------------
+
+128-bit AXI4-Stream slave with ``tvalid``, ``tready``, ``tdata``, ``tkeep``,
+``tlast`` and a 17-bit ``tuser``. It carries one packet per iterative job (see
+`Iterative jobs`_) and none for a plain job. The packet is packed exactly as
+the job's own LLR packet on the LLR stream: the REs in RE order, within an
+RE one LLR per bit of the desired layers in original layer order, and within a
+layer the bits in mapping order (b0 first), sixteen LLRs to a beat without
+gaps. A job of R REs with n LLRs per RE therefore has L = R·n a-priori LLRs in
+⌈L/16⌉ beats.
+
+==================== ===========================================================
+Field                Meaning
+==================== ===========================================================
+``tuser[0]``         Start bit, set on the first beat of a job's packet only.
+``tuser[16:1]``      Job sequence number, on the first beat.
+``tdata[8i+7:8i]``   LLR *i* of the beat, a two's complement byte. A positive
+                     value favours bit 0.
+``tkeep``            All ones except on the last beat, where it marks the LLRs
+                     from byte 0 upwards, as on the LLR stream. Not checked.
+``tlast``            Set on the last beat of the packet only.
+==================== ===========================================================
+
+The block takes the packet's length from the descriptor, so it neither checks
+TKEEP nor removes null bytes, and it ignores the bytes past the job's last LLR
+on the last beat. A byte of -128 is taken as -127 and counted in
+APRI_CLAMPED_BYTES, so its magnitude never wraps.
+
+As an example, a job of one PRB in one symbol with NT = 2, layer 0 in 16-QAM
+and layer 1 in 64-QAM has n = 10 and L = 120. Its packet has eight beats, and
+the last one has ``tkeep`` = 0x00FF. RE 1 takes bytes 10 to 15 of the first
+beat and bytes 0 to 3 of the second, where bytes 10 to 13 are b0 to b3 of
+layer 0 and the next six bytes are b0 to b5 of layer 1.
+
 LLR stream (``m_axis_llr_*``)
 -----------------------------
 
@@ -117,6 +160,10 @@ the packet's last beat.
 An LLR is a two's complement byte. A positive value favours bit 0. Every LLR
 of an RE that is not erased has a magnitude from 1 to 127. Every LLR of an
 erased RE is 0. The value -128 never occurs.
+
+In an iterative job the bytes are extrinsic values, and their sign need not
+follow the stage-1 path (see `Iterative jobs`_). The magnitude rules above hold
+for every job.
 
 Registers
 ---------
@@ -145,7 +192,7 @@ Offset      Name              Access Fields
 0x028       INPUT_TIMEOUT     RW     [23:0] input time-out in cycles. Reset value 0x01_0000.
                                      Zero is taken as 2^24.
 0x02C       COUNTER_CTRL      RW     [0] CLEAR: write 1 to clear every health counter.
-0x100-0x17F COUNTERS          RO     Health counters, see `Health counters`_.
+0x100-0x1FF COUNTERS          RO     Health counters, see `Health counters`_.
 =========== ================= ====== ========================================================
 
 RING_BASE, RING_SIZE, ILL_COND and INPUT_TIMEOUT may only be changed while
@@ -189,7 +236,9 @@ Little-endian, 32-bit words at byte offset ``4w``.
 ==== ========== ============== ===================================================================
 Word Bits       Field          Meaning and check
 ==== ========== ============== ===================================================================
-0    [15:0]     SEQ            Job sequence number, matched against both input packets.
+0    [15:0]     SEQ            Job sequence number, matched against the job's input packets.
+0    [16]       APRI           1: iterative job, which also takes an a-priori packet. 0: plain
+                               job.
 1    [2:0]      NT             Layers, 1 to 4.
 1    [6:4]      NS             Desired layers (layers 0 to NS-1), 1 to NT.
 1    [9:8]      NI             Interfering layers (layers NS to NT-1), 0 to 2, NS + NI = NT.
@@ -214,6 +263,8 @@ Word Bits       Field          Meaning and check
 4    [23:16]    N              Vote window in REs, 1 to 64 (interference mode only).
 4    [31:24]    VBIAS          Vote bias, unsigned, any value (interference mode only).
 5    [8:0]      G              PRBs per classification group, 1 to 273 (interference mode only).
+5    [23:16]    APRI_SCALE     Metric units per a-priori LSB, unsigned Q2.6, nonzero (iterative
+                               jobs only).
 12   [3:0]      status code    Written by the block, see `Status record`_.
 ==== ========== ============== ===================================================================
 
@@ -357,6 +408,129 @@ set, when their group is ill-conditioned (see the detection chapter) or when
 the QR or rotation arithmetic saturates a value the search uses. REs are erased
 with an error code when input is missing or mismatched, as above, and on abort.
 
+Iterative jobs
+--------------
+
+A job with APRI = 1 is iterative. It detects its REs again with a-priori LLRs
+L_A that the channel decoder feeds back, and it sends extrinsic LLRs. The host
+issues the job again with the same channel and sample packets and adds an
+a-priori packet, in which LLR *i* belongs to the same bit as LLR *i* of the
+job's LLR packet. Everything that this section does not change is as for a
+plain job, and nothing here changes a plain job.
+
+An a-priori byte *a* stands for ``|L_A| = |a| · APRI_SCALE`` in metric units
+(2^-6 LLR), exactly, so at most 127 · 255 = 32,385. Its sign is the byte's
+sign. For example, a decoder whose bytes carry 4·L_A sets APRI_SCALE = 0x10
+(0.25). The descriptor check rejects APRI = 1 with APRI_SCALE = 0 as
+FIELD_ERROR, and APRI_SCALE is ignored when APRI = 0.
+
+Output
+~~~~~~
+
+Each LLR byte of an iterative job carries the extrinsic value
+L_E = L_D - L_A of the detection chapter ("Iterative detection"), clipped to
+±Lmax, scaled by LLR_SCALE and saturated to ±127 as for a plain job. L_D is the
+a-posteriori value, whose sign is that of the stage-1 path's bit, so an
+extrinsic byte can have the opposite sign. When the magnitude of a non-erased
+L_E rounds to 0, the byte is sent as magnitude 1 with the sign of L_D, so 0
+still means erasure only. Erased REs, ``tkeep``, ``tuser``, ``tlast`` and the
+status record follow the plain rules. With every a-priori byte 0, the LLR
+packet and the status record are those of the same job run as a plain job.
+
+Taking the packet
+~~~~~~~~~~~~~~~~~
+
+The a-priori stream follows the sequence rule and the drop rules of the sample
+stream (see `Input packets and jobs`_), with two changes. Stale packets are
+counted in APRI_DROPPED_PACKETS instead of STALE_PACKETS, and the stream keeps
+taking beats while a plain job takes input, as described below. An iterative
+job's input has ended when all three of its packets have ended, or when the job
+ends early. No group of an iterative job leaves the input buffer before all
+three packets have passed the sequence check, so a FRAMING_ERROR job never
+sends an RE that is not erased.
+
+A plain job takes no a-priori packet. While it takes input, the block still
+takes a-priori beats, so that a packet meant for no job can never hold the
+stream. A start beat is then judged by its sequence number.
+
+* SEQ of the plain job: the packet belongs to no job. It is dropped up to its
+  TLAST and counted in APRI_DROPPED_PACKETS.
+* SEQ + 1: the packet belongs to the next job. Its first beat is taken and held
+  as on the other streams, and the plain job is not affected.
+* Any other number: the packet is stale, dropped up to its TLAST and counted in
+  APRI_DROPPED_PACKETS.
+
+A rejected descriptor with APRI = 1 has its a-priori packet drained by the
+same rules as its other two packets. A rejected descriptor with APRI = 0 is
+treated as a plain job on the a-priori stream.
+
+A start beat is judged by the job whose input is running in the cycle it is
+taken, and a start beat taken in the same cycle as a job's last input beat on
+another stream is still judged by that job. As an example, plain job 7 takes
+its last sample beat in the same cycle as an a-priori start beat, and job 8 is
+iterative. Numbered 8, the beat is held and then taken by job 8. Numbered 9,
+it is dropped as stale. One cycle later, job 8 would judge the beat numbered 9,
+end as FRAMING_ERROR and hold the beat for job 9.
+
+Missing and extra a-priori input
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The errors of the a-priori packet are those of the sample packet, with the same
+codes. The a-priori input is checked RE by RE, whereas a missing sample erases
+its whole group of four.
+
+* A packet that ends (at TLAST or at a start bit inside it) before ⌈L/16⌉
+  beats is short, with code LENGTH_ERROR. The beat with the start bit begins
+  the next packet.
+* Beats after the first ⌈L/16⌉ up to TLAST are dropped, with code
+  LENGTH_ERROR.
+* The a-priori stream of an iterative job counts toward the input time-out as
+  a stream that still owes beats.
+* When the a-priori packet ends short, or the job's input is cut by a
+  time-out or by the next job's sequence number, each RE that has not received
+  all its n a-priori LLRs is erased. After a cut the rest of the a-priori
+  packet is dropped up to its TLAST, as on the other streams.
+
+The a-priori LLRs of an RE whose group is erased play no part, and an RE that
+is erased for missing a-priori input counts in ERASED_RES like any erasure.
+
+Lead between the streams
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The a-priori stream and the sample stream may lead each other, and the
+channel lead of `Input packets and jobs`_ depends on the samples alone. The
+samples may lead by the y FIFO, as stated there. The a-priori stream may lead
+by the a-priori FIFO: the block holds at most 516 a-priori beats that the
+rotation has not used up, and takes the next a-priori beat in the cycle after
+the rotation uses one up. A beat is used up when the rotation has taken every
+RE with an LLR in it, and a job's last beat when the rotation has taken the
+job's last RE. Beats that the block drops are never held.
+
+The 516 beats hold the a-priori LLRs of at least 257 REs at the largest n of
+32, as many REs as the block holds samples. So a sender that sends an RE's
+a-priori LLRs together with its sample always finds the sample stream held
+first, and a time-out never finds an RE with its sample taken and its a-priori
+LLRs held back by the block. As on the other streams, cycles in which the block
+holds the a-priori READY low never count toward the time-out, but idle cycles
+on another stream do.
+
+Abort and failed status writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An abort treats the a-priori stream as the other two (see `Abort`_, step 1). An
+a-priori packet that has started is drained to its TLAST or until the
+time-out. A packet that has not started, also one whose first beat the block
+holds, is left to be dropped later as stale and counted in
+APRI_DROPPED_PACKETS. A packet that the block is dropping as stale or as
+belonging to no job goes on being dropped.
+
+After a halt in which a status write failed, the block lets go of the
+a-priori stream in the same way as the other two (see `Errors`_). It discards
+an a-priori start beat that it holds, and then takes and drops every a-priori
+beat without counting it until CTRL.ENABLE is written 1. The host then sends
+the a-priori packets of the iterative jobs from RING_HEAD on again, together
+with their other packets.
+
 Abort
 -----
 
@@ -404,6 +578,11 @@ Input time-out                       INPUT_TIMEOUT, missing REs erased
 Ill-conditioned group                The group's REs erased, code OK
 Saturated QR or rotation value       The group's or RE's REs erased, code OK
 Abort                                ABORTED, see `Abort`_
+Short, long or misframed a-priori    LENGTH_ERROR, REs without all their a-priori
+packet                               LLRs erased
+A-priori packet while a plain job    Dropped and counted unless it carries SEQ + 1,
+takes input                          job unaffected
+A-priori byte of -128                Taken as -127 and counted, code unchanged
 ==================================== ================================================
 
 A bus error also clears CTRL.ENABLE. A halted ring restarts when software
@@ -471,11 +650,25 @@ Offset           Name                 Counts
                                       test.
 0x178            STALE_PACKETS        Packets dropped as stale on the channel and
                                       sample streams, counted at their start beat.
-0x17C            reserved             Reads as zero.
+0x17C            ITERATIVE_RES        Engine results of iterative jobs, counted with
+                                      DETECTED_RES.
+0x180            APRI_DROPPED_PACKETS A-priori packets dropped as stale or as belonging
+                                      to no job, counted at their start beat.
+0x184            APRI_CLAMPED_BYTES   A-priori bytes of -128 taken as -127.
+0x188-0x1FC      reserved             Read as zero.
 ================ ==================== =================================================
 
 VOTES, RERUNS, RESUMES and DROPPED_LEVELS belong to interference mode, and
 jobs with NI = 0 never change them.
+
+ITERATIVE_RES and APRI_CLAMPED_BYTES belong to iterative jobs, and plain jobs
+never change them. APRI_CLAMPED_BYTES counts the bytes of -128 among the job's
+L LLRs in every a-priori beat that the block keeps for the job, in the cycle it
+takes the beat, so it counts up to 16 in one cycle. Beats that are dropped or
+drained, and bytes past the job's last LLR, are not counted. A first beat that
+the block holds for the next job counts when that job takes it, and not at all
+when it is discarded. APRI_DROPPED_PACKETS counts a held first beat that is
+later dropped as stale when the later job drops it.
 
 Engine results and their flags, prunes and visits (the fields of the detection
 chapter's engine result) count when the LLR unit takes the result from an
@@ -540,4 +733,15 @@ is acknowledged                                  others are aborted.
 RING_TAIL written during a fetch                 See `Descriptor ring`_.
 AXI4-Lite read and write of one register in one  The read returns the old value.
 cycle
+An a-priori beat and a channel or sample beat in Both are taken when their READYs are high. The
+one cycle                                        streams share nothing at the ports, and the order
+                                                 is free.
+An a-priori start beat in the cycle in which a   The running job judges the beat, see
+job's last input beat on another stream is taken `Iterative jobs`_.
+CTRL.ABORT in the cycle an a-priori start beat   The beat is judged as before the abort. A packet
+is taken                                         that it starts for the running job is drained to
+                                                 TLAST.
+A stray a-priori packet and the a-priori packet  The stream carries one packet at a time. The
+of the next iterative job                        stray is dropped to its TLAST, then the job's
+                                                 packet is judged.
 ================================================ =================================================

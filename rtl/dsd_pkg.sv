@@ -467,4 +467,57 @@ package dsd_pkg;
     logic [CAP_W-1:0] visits;
   } result_stats_t;
 
+  // Iterative detection: a-priori stream, descriptor fields and records
+  localparam int APRI_TUSER_W = 17;
+  localparam int APRI_MAG_W = 7;
+  localparam int APRI_SCALE_W = 8;
+  localparam int APRI_SCALE_FRAC = 6;
+  localparam int APRI_METRIC_W = APRI_MAG_W + APRI_SCALE_W;
+  localparam int APRI_DELTA_W = 17;
+  localparam int APRI_FIFO_DEPTH = 512;
+  localparam int APRI_UNPACK_BEATS = 3;
+  localparam int APRI_HELD_BEATS = APRI_FIFO_DEPTH + APRI_UNPACK_BEATS + 1;
+  localparam int APRI_ROTATE_DEPTH = 8;
+
+  // Bit positions in the fetched descriptor: APRI is word 0 [16], APRI_SCALE word 5 [23:16]
+  localparam int DESC_APRI_BIT = 16;
+  localparam int DESC_APRI_SCALE_LSB = 5 * 32 + 16;
+
+  // One a-priori LLR as taken from the stream, -128 already clamped; sign 1 favours bit 1
+  typedef struct packed {
+    logic sign;
+    logic [APRI_MAG_W-1:0] magnitude;
+  } apri_byte_t;
+
+  // An RE's a-priori LLRs, in original layer order up to the rotation and in level order after it
+  typedef apri_byte_t [MAX_LAYERS-1:0][BITS_MAX-1:0] apri_t;
+
+  // Input buffer to rotation, one RE of an iterative job
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic missing;
+    apri_t llr;
+  } apri_rec_t;
+
+  // One a-priori LLR in metric units, |byte| * APRI_SCALE
+  typedef struct packed {
+    logic sign;
+    logic [APRI_METRIC_W-1:0] magnitude;
+  } apri_metric_t;
+
+  // Dispatcher to engine and engine to LLR unit, in level order
+  typedef apri_metric_t [MAX_LAYERS-1:0][BITS_MAX-1:0] apri_scaled_t;
+
+  // Per job slot, beside job_cfg_t
+  typedef struct packed {
+    logic iterative;
+    logic [APRI_SCALE_W-1:0] scale;
+  } apri_cfg_t;
+
+  // Counter words of iterative jobs and the counter window that holds them
+  localparam int HEALTH_ITERATIVE_RES = 31;
+  localparam int HEALTH_APRI_DROPPED_PACKETS = 32;
+  localparam int HEALTH_APRI_CLAMPED_BYTES = 33;
+  localparam int HEALTH_WORDS_ITERATIVE = 64;
+
 endpackage

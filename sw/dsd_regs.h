@@ -16,7 +16,7 @@
 #define DSD_REG_INPUT_TIMEOUT 0x028u
 #define DSD_REG_COUNTER_CTRL  0x02Cu
 #define DSD_REG_COUNTERS      0x100u
-#define DSD_REG_COUNTERS_END  0x17Fu
+#define DSD_REG_COUNTERS_END  0x1FFu
 
 #define DSD_ID_VALUE 0x44534401u
 
@@ -83,6 +83,9 @@
 #define DSD_REG_RESUMES            0x170u
 #define DSD_REG_DROPPED_LEVELS     0x174u
 #define DSD_REG_STALE_PACKETS      0x178u
+#define DSD_REG_ITERATIVE_RES      0x17Cu
+#define DSD_REG_APRI_DROPPED_PACKETS 0x180u
+#define DSD_REG_APRI_CLAMPED_BYTES 0x184u
 
 /* Completion codes */
 #define DSD_STATUS_OK            0u
@@ -107,6 +110,9 @@
 #define DSD_DESC_SEQ_WORD  0
 #define DSD_DESC_SEQ_SHIFT 0
 #define DSD_DESC_SEQ_MASK  0x0000FFFFu
+#define DSD_DESC_APRI_WORD  0
+#define DSD_DESC_APRI_SHIFT 16
+#define DSD_DESC_APRI_MASK  0x00010000u
 
 /* Word 1 */
 #define DSD_DESC_NT_WORD     1
@@ -171,6 +177,11 @@
 #define DSD_DESC_G_WORD  5
 #define DSD_DESC_G_SHIFT 0
 #define DSD_DESC_G_MASK  0x000001FFu
+#define DSD_DESC_APRI_SCALE_WORD  5
+#define DSD_DESC_APRI_SCALE_SHIFT 16
+#define DSD_DESC_APRI_SCALE_MASK  0x00FF0000u
+/* APRI_SCALE is unsigned Q2.6: metric units (2^-6 LLR) per a-priori LSB */
+#define DSD_APRI_SCALE_FRAC 6
 
 /* Status record: descriptor bytes 48 to 63, words 12 to 15 */
 #define DSD_STATUS_OFFSET          48u

@@ -471,6 +471,212 @@ Interference mode has no throughput figure. Every voter is loaded twice, and
 a resume spends up to NT more visits on its path, so its rate is measured and
 reported rather than promised.
 
+Iterative detection
+-------------------
+
+An iterative job carries one a-priori record per RE, the RE's a-priori LLRs
+in the lanes of ``apri_t`` (four layers or levels of eight bits, each LLR a
+sign and a 7-bit magnitude). We unpack the record from the a-priori stream in
+the input buffer, hold it beside the RE's sample until the rotation takes the
+RE, and from then on it travels inside the RE's own records: the RE store, the
+task, the engine context and the engine result, up to the LLR unit, which
+forms the extrinsic output from it. Plain jobs leave every record field of
+this section at zero, and no unit waits for a-priori input on their behalf.
+
+Intake
+~~~~~~
+
+``dsd_input_apri`` sits beside the sample intake and applies the same framing
+and sequence checks, with the plain-job rule of the interface chapter added.
+It converts every byte to ``apri_byte_t`` as it takes the beat: -128 becomes
+sign 1 and magnitude 127, and the bytes so clamped within the job's L LLRs go
+to the counter as one step of up to 16. It writes the beats that it keeps for
+the job, converted, to the a-priori FIFO, and tells the unpacker, per job
+slot, how many beats it has kept and whether the job's a-priori input has
+ended. Stale packets, stray packets of plain jobs, drained packets and the
+extra beats of a long packet never reach the FIFO.
+
+READY comes from a count of held beats rather than from the FIFO level. The
+count goes up for every beat kept and down for every beat that the rotation
+uses up, and READY is high while it is below 516 (``APRI_HELD_BEATS``). That
+gives the exact lead of the interface chapter whatever the beats' place
+between the intake register, the FIFO and the unpacker, which hold one, 512
+and three beats.
+
+A-priori FIFO
+~~~~~~~~~~~~~
+
+The FIFO is a ``dsd_fifo`` of 512 words of 128 bits, so it sits on eight
+fakeregfile_128x64 tiles (four rows of two). It keeps beats, not records. A
+beat carries up to eight REs at QPSK, and one record per cycle into the FIFO
+would hold the stream to two beats in 16 cycles there, whereas beats go in at
+one per cycle for every modulation.
+
+The depth follows from the y FIFO. The block holds up to 257 samples that
+the rotation has not taken, and at the largest record of 32 LLRs their records
+fill 514 beats. With 516 held beats the records of at least 257 REs are in
+the block even when the oldest beat is partly used up (a beat can carry up to
+14 LLRs of an RE that has left). Two things follow. When the sample stream
+leads by the whole y FIFO, every sample in it can be paired with its record
+without waiting for the rotation. And a sender that keeps both streams in
+step is always held on the sample stream first, so the a-priori FIFO never
+throttles the intake. At line rate neither FIFO comes near its limit: a sample
+waits for its group's QR result, some 200 cycles with the QR unit's latency of
+161, so the y FIFO holds about 50 samples and the a-priori FIFO about 100
+beats at 32 LLRs per RE.
+
+A single-port fakeram7_256x256 holding two beats per word would take the 512
+beats in one macro instead of eight tiles. Writes and reads would then
+alternate, with a pair register on each side and a half-filled word at the end
+of every packet of odd length. We keep the two-port tiles, which take the
+existing FIFO as it is, and leave the single-port macro as an option if the
+area matters.
+
+Unpacker
+~~~~~~~~
+
+``dsd_input_unpack`` reads the FIFO and hands the rotation one record per RE
+of an iterative job, in RE order. Every modulation carries an even number of
+bits, so n and every record boundary are even, and the unpacker works on pairs
+of LLRs. It keeps a window of three beats (24 pairs) and the pair
+offset of the next record in the oldest beat, 0 to 7. A record of n LLRs at
+offset o ends at most at LLR 2o + n - 1 = 45 of the window, inside the third
+beat.
+
+The record is cut in two steps: a shift by the offset selects 16 pairs from
+the window, and each pair of lanes of ``apri_t`` then takes its pair counted from
+its layer's start in the record. A layer starts 0 to 12 pairs in, fixed for
+the whole job by its MOD and NS. Lanes of the layers at or above NS and bits beyond a
+layer's modulation are zero. As an example, with n = 10 (layer 0 in 16-QAM,
+layer 1 in 64-QAM), RE 1 starts at pair 5 of the first beat. Layer 0's lanes
+take pairs 5 and 6, layer 1's take pairs 7 to 9, and pairs 8 and 9 lie in the
+second beat. Once the rotation has taken the record, the offset moves on by
+n/2 pairs, and each beat that the offset leaves is dropped from the window and
+reported to the intake as used up.
+
+The unpacker offers a record as soon as the window holds all its LLRs, so it
+can offer one per cycle, and with the FIFO's one beat per cycle it delivers
+one record every two cycles at n = 32, which is the rotation's rate. A job's
+last beat is dropped when its last record has been taken, and the next job
+starts at offset 0 with a new beat.
+
+When the job's a-priori input has ended and the intake's kept beats cannot
+complete a record, that record and every later one of the job are fillers:
+``missing`` set and every lane zero. Fillers take no beat and no cycle beyond
+the handshake. A job whose a-priori packet never started (a sequence number
+SEQ + 1, a time-out before its first beat) gets fillers only.
+
+Rotation
+~~~~~~~~
+
+For an iterative job the rotation takes a record together with each of the
+group's four samples, under the same handshake. The records do not ride
+through the rotation's eight pipeline stages. They wait in a record FIFO of
+eight ``apri_rec_t`` entries (``APRI_ROTATE_DEPTH``, 2,064 bits in flops),
+which is as deep as the rotation's output credits, so it can never be full
+when an RE is issued. When an RE leaves for the dispatcher, its record is
+popped and permuted into level order, level k taking the lanes of layer
+``perm[k]`` for k below NT, and a filler's ``missing`` bit erases the RE with
+ERASE_MISSING. Carrying 256 more bits in the pipeline would cost 2,048 flops
+per stage, and the eight-word output FIFO, now exactly 4,096 bits, would move
+onto RAM tiles.
+
+RE store, task and context
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``re_t`` gains the level-order ``apri_t``, so an RE store word grows from
+502 to 758 bits. The store stays on fakeregfile_128x64 tiles, twelve columns
+instead of eight, with 10 bits spare. Because resumes and re-runs read the
+store at their tag like a first run, every run of an RE gets the same record.
+Park and re-run records carry none.
+
+The dispatcher scales the record when it builds the task. Each magnitude is
+multiplied by the job's APRI_SCALE, a 7 × 8-bit product, and the task carries
+the result as ``apri_scaled_t`` (a sign and a 15-bit magnitude per LLR, in
+metric units) together with an ``iterative`` bit. We scale here and only here
+because the dispatcher builds at most one task per cycle, whereas the 16
+engines would each need the 32 products, and the LLR unit needs the scaled
+values as well. The products take one more stage on the store read path. For a
+plain job the dispatcher sends zeros and a clear ``iterative`` bit.
+
+An engine context keeps its task's ``apri_scaled_t``, 512 bits in flops, or
+2,048 per engine and 32,768 over the 64 contexts. How the node loop forms A(x)
+from it belongs to the engine section. The context hands the same 512 bits
+back in the result.
+
+Result and LLR unit
+~~~~~~~~~~~~~~~~~~~
+
+The result of an iterative job differs in three ways. It carries the context's
+``apri_scaled_t`` and the ``iterative`` bit. Its magnitudes Δ are not
+clipped, and a finished counter path stays below d + Lmax plus the largest
+agreement, so Δ stays below 65,535 + 32,385 = 97,920 in metric units and needs
+17 bits (``APRI_DELTA_W``). And a flag per bit marks a bit for which no
+counter path finished. Plain jobs keep their clipped Δ, so their values do
+not change in the wider field.
+
+Per bit the LLR unit forms L_D as Δ with the sign of the stage-1 bit, and
+L_E = L_D - L_A as a 19-bit signed difference, which it clips to ±Lmax before
+the usual multiply by LLR_SCALE. A flagged bit takes L_E = Lmax with the sign
+of the stage-1 bit. The subtract and the clip take one more pipeline stage
+ahead of the multiply, and the rounding stage sends magnitude 1 with the sign
+of L_D when the rounded magnitude is 0. The sign checker of the LLR unit looks
+at L_D, which has the stage-1 sign in every job, and the clip checker at every
+output byte. ITERATIVE_RES counts beside DETECTED_RES. The reorder buffer and
+the packer see ordinary bytes, so their records and macros do not change.
+
+Records and RAMs
+~~~~~~~~~~~~~~~~
+
+=================== ======================= ======= ======= ================================
+Record              From, to                Before  After   Change
+=================== ======================= ======= ======= ================================
+a-priori beat       intake, a-priori FIFO           128     ``apri_byte_t`` per LLR
+``apri_rec_t``      unpacker, rotation              258     slot, ``missing``, ``apri_t`` in
+                                                            layer order
+``re_t``            rotation, dispatcher    502     758     ``apri_t`` in level order
+``task_t``          dispatcher, engine      604     1,117   ``apri_scaled_t``, ``iterative``
+context             engine                          +512    ``apri_scaled_t``
+``result_t``        engine, LLR unit        588     1,165   ``apri_scaled_t``, ``iterative``,
+                                                            Δ of 17 bits, 32 flags
+``llr_out_t``,      LLR unit, reorder       265,    265,    none
+``release_t``       buffer, packer          274     274
+=================== ======================= ======= ======= ================================
+
+All arrays over 4,096 bits sit on fakeregfile_128x64 tiles, a listed shape,
+before and after.
+
+=================== =============== =============== ===================
+Array               Words × bits    Tiles before    Tiles after
+=================== =============== =============== ===================
+y FIFO              256 × 129       6               6
+a-priori FIFO       512 × 128                       8
+RE store            128 × 758       8               12
+park table          128 × 48        1               1
+reorder buffer      128 × 256       4               4
+=================== =============== =============== ===================
+
+Throughput
+~~~~~~~~~~
+
+An RE needs at most two a-priori beats, against 4.07 cycles per RE at line
+rate. The intake takes one beat per cycle and the FIFO writes and reads one
+per cycle, so the a-priori path delivers records at least at the rotation's
+rate of one RE every two cycles, and the rotation takes a group's records in
+the cycles in which it takes its samples. Every later unit passes the record
+along with its RE at the rate it already has. The dispatcher's products and
+the LLR unit's subtract add latency, not cycles per RE.
+
+Flush and reset
+~~~~~~~~~~~~~~~
+
+While ``jp_flush`` is high the a-priori intake drains a packet that has
+started and keeps no beat, and the FIFO, the unpacker's window, its per-slot
+counts and the rotation's record FIFO are cleared. ``inbuf_idle`` also waits
+for the a-priori FIFO to be empty. Reset clears the same state, the held-beat
+count included. The FIFO's RAM contents are not reset and are never read
+before they are written.
+
 Reset
 -----
 

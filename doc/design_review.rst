@@ -6,8 +6,10 @@ only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan and the
 requirements added the cases R2-1 to R2-5, a review of the specification
 against the requirements added R3-1 to R3-11, a review of the changed plan
-added the R4 rows, and the review of the stage-1 look-ahead added R5-1 and
-R5-2. Every row names the test or run that exercises it. Top-level
+added the R4 rows, the review of the stage-1 look-ahead added R5-1 and
+R5-2, and the review of iterative detection added R6-1 to R6-6. Every row
+names the test or run that exercises it. The tests of the R6 rows are
+planned and not yet in the suite, and their rows say so. Top-level
 tests are ``+test=NAME`` of ``tb_top``, unit tests are the folders of
 ``dv/unit``, and the names in parentheses are phases of a unit test.
 
@@ -141,4 +143,45 @@ R5-2  minor    A 16-QAM leaf with r² = 100σ²: the child   Stage 1 returns the
                the look-ahead never visits the cheaper                                                 counter of counter paths below the
                leaf and an uncapped stage 1 no longer                                                  stage-1 metric in ``target_ber``
                returns the old result bit for bit.
+R6-1  serious  64-QAM level, b_i = 4, w = 3, real centre  Stage 2 ranks each flip on its extrinsic     Planned, not yet in the suite: this level
+               4.2: the path takes +3 only because L_A =  score, the distance plus the penalty change  as a directed case of ``engine`` and
+               100 on its middle bit agrees. Ranked on    less the flipped bit's own agreement, which  ``llr`` and of the model self-test, and
+               distance plus penalty, the flip of that    is the plain score when L_A = 0 (detection   cover point ``apri_sign_against_path``.
+               bit (to +5) scores 97.6, fifth of six, and chapter, "Iterative detection").
+               is not kept, so no counter path differs in
+               that bit and the output is +32 where the
+               extrinsic value is 97.6 - 100 = -2.4.
+R6-2  serious  Two levels. Flipping the root bit moves    The extension takes the better by full       Planned: this case as a directed case of
+               the leaf centre to -0.2 (w = 10) with L_A  metric of the nearest point and the a-priori ``engine`` and of the model self-test,
+               = 40 for +1. The greedy extension takes    point, which the two metric lanes evaluate   and cover point ``apri_point_taken``.
+               the nearest point -1 at 6.4 + 40 = 46.4    in one slot. With L_A = 0 both are the
+               instead of +1 at 14.4, so the counter      nearest point.
+               metric is 32 too high and a true extrinsic
+               value of 5 leaves at the clip.
+R6-3  serious  The requirements' sign invariant fails on  Not taken as proposed, because the decoder   Planned: the top-level checker's sign
+               an extrinsic byte (R6-1 leaves -2.4        cannot take its own prior out of an L_D that check moved onto L_D for iterative jobs,
+               against a positive path bit), and the      is already clipped (32 - 100 = -68). The     with the clip and magnitude check on
+               checker's magnitude 1 to the clip fails on sign invariant is checked on L_D inside the  every byte, bound into every test;
+               an extrinsic value that rounds to 0.       LLR unit for every job, the clip and the     ``llr``.
+               Delivering L_D instead was proposed.       magnitude on every output byte, and plain
+                                                          jobs keep the sign check on the output
+                                                          (interface chapter, "Iterative jobs").
+R6-4  minor    RE capped at T1, a counter path 0.2 below  A non-erased L_E that rounds to 0 leaves as  Planned: ``apri_zero``, an all-zero
+               d, every L_A = 0: a plain job sends ±1,    magnitude 1 with the sign of L_D.            a-priori job at an SNR that forces cap
+               while an iterative job would send 0 with                                                hits, byte for byte against the same
+               TUSER clear, so zero priors would not                                                   plain job; cover point
+               reproduce the plain result.                                                             ``apri_round_to_one``.
+R6-5  serious  Descriptor 10 has APRI set and b_3 = 9.    A FIELD_ERROR job with APRI set drains its   Planned: ``apri_field_error`` (a
+               Only its channel and sample packets are    a-priori packet. A stale a-priori packet, or malformed iterative job and two valid
+               drained, so its a-priori packet stays at   one that arrives while a plain job takes     ones behind it), ``apri_stray`` (stray
+               the head of the stream, job 11 sees        input, is dropped and counted in             packets during plain jobs, numbered SEQ,
+               sequence number 10 and is erased as        APRI_DROPPED_PACKETS and affects no job,     SEQ + 1 and stale), both in the ``fuzz``
+               FRAMING_ERROR, and the fault runs down an  while one numbered SEQ + 1 waits for the     mix.
+               iterative ring. A stray a-priori packet    next job.
+               during a plain job, taken as stale with
+               erasures, would erase that plain job.
+R6-6  minor    An a-priori byte of -128 is legal on the   -128 is taken as -127 and counted in         Planned: ``apri_clamp`` (bytes of -128 at
+               stream. An 8-bit absolute value wraps it   APRI_CLAMPED_BYTES.                          every position of a beat, against the
+               to a negative penalty, which breaks A ≥ 0,                                              model and the counter), and in the
+               on which the climb on bounds relies.                                                    ``fuzz`` mix.
 ===== ======== ========================================== ============================================ =========================================

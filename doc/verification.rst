@@ -355,6 +355,107 @@ reset with interference jobs in flight      ``intf_reset``
 every descriptor check with NI > 0          ``intf_fields``
 =========================================== =========================================
 
+Iterative detection (planned)
+-----------------------------
+
+The tests of this section are planned and not yet in the suite. None of them
+runs in ``make test``, no figure in this specification comes from them, and
+they stay planned until the RTL of iterative detection exists. Their expected
+values come from the model, which gains the a-priori rules of the detection
+chapter and the interface chapter's rules for the a-priori stream. When they
+join, the top-level checker checks the sign invariant of an iterative job on
+L_D inside the LLR unit, where the stage-1 sign holds, and checks the
+magnitude of 1 to 127 and the bound that Lmax and LLR_SCALE set on every
+output byte of every job. Plain jobs keep the sign check on their output
+bytes. A new input buffer checker bounds the held a-priori beats by 516 and
+checks that every RE of an iterative job takes exactly one record, in order
+and of its own job slot.
+
+====================== ===========================================================================
+Planned test           What it checks
+====================== ===========================================================================
+``apri_basic``         Iterative jobs of every modulation and NT from 1 to 4, with records that
+                       straddle two and three beats, random backpressure on all four streams,
+                       every byte and status against the model
+``apri_zero``          Every a-priori byte 0, at an SNR that forces cap hits: packet and status
+                       byte for byte equal to the same job run as a plain job (R6-4)
+``apri_plain_mix``     A ring that alternates plain and iterative jobs, with the plain jobs'
+                       packets checked against the model as before
+``apri_field_error``   A malformed iterative job, its a-priori packet drained, and two valid
+                       iterative jobs behind it (R6-5)
+``apri_stray``         A-priori packets during plain jobs numbered SEQ, SEQ + 1 and stale, the
+                       plain jobs unaffected and APRI_DROPPED_PACKETS exact (R6-5)
+``apri_short_long``    Short and long a-priori packets and a start bit inside one, REs erased one
+                       by one at the right RE
+``apri_lost_packet``   An a-priori packet numbered SEQ + 1: FRAMING_ERROR, every RE erased, the
+                       packet taken by the next job
+``apri_timeout``       A time-out on the a-priori stream, and on the sample and channel streams
+                       with the a-priori packet behind, the rest dropped when it arrives
+``apri_lead``          A-priori stream at the bound of 516 held beats and one beat past it,
+                       samples leading by the whole y FIFO with the a-priori stream behind, and
+                       both streams in step at n = 32 with the sample stream held first
+``apri_abort``         Abort with an a-priori packet started, not started and with its first beat
+                       held, and its stale packet after the restart
+``apri_status_error``  A failed status write with a-priori packets in flight, beats dropped
+                       uncounted until ENABLE, the jobs sent again
+``apri_reset``         Reset in mid-traffic on the a-priori stream and a beat offered in the first
+                       cycle after reset
+``apri_clamp``         Bytes of -128 at every position of a beat and past the job's last LLR,
+                       against the model and APRI_CLAMPED_BYTES (R6-6)
+``apri_intf``          Interference jobs with APRI set, a-priori on the desired layers in extended
+                       runs, resumes and re-runs
+``apri_meet``          Each row of the interface chapter's requests that meet for the a-priori
+                       stream, at the meeting cycle and on either side
+``apri_counters``      ITERATIVE_RES, APRI_DROPPED_PACKETS and APRI_CLAMPED_BYTES against the
+                       model, and 0x188 to 0x1FC reading zero
+``target_slot_apri``   The slot test (four 64-QAM layers, n = 24, cap 60, sink stalling 10 %) with
+                       a-priori packets, within 160,000 cycles
+``apri_ber``           A-posteriori sign BER and extrinsic mutual information of the block against
+                       floating-point exhaustive max-log MAP with the same clip, on the BER test's
+                       channels, with a-priori LLRs from the consistent Gaussian model at several
+                       a-priori mutual informations. Measured and reported, no target
+====================== ===========================================================================
+
+The unit tests gain these planned phases.
+
+====================== ===========================================================================
+Unit test              Planned phase
+====================== ===========================================================================
+``input_buf``          Intake, held-beat count, unpacker and fillers against a reference written
+                       from the interface chapter
+``rotate``             Record FIFO, permutation into level order, ERASE_MISSING from a filler
+``dispatch``           Scaled records against the model for every run kind
+``engine``             The R6-1 and R6-2 cases, and iterative tasks against the model
+``llr``                Extrinsic bytes, the magnitude-1 rule and flagged bits against the model
+====================== ===========================================================================
+
+The cover points below are planned for the same checkers, and each will be
+listed for the test beside it.
+
+=========================== ============================================== ==========================
+Point                       Observed (checker: expression)                 Test
+=========================== ============================================== ==========================
+``apri_sign_against_path``  LLR unit: an iterative byte whose sign differs ``apri_basic``
+                            from the stage-1 bit
+``apri_round_to_one``       LLR unit: an iterative L_E that rounds to 0,   ``apri_zero``
+                            sent as magnitude 1
+``apri_no_counter``         LLR unit: an iterative bit without a counter   ``apri_basic``
+                            path
+``apri_point_taken``        engine: a stage-2 extension that takes the     ``apri_basic``, ``engine``
+                            a-priori point over the nearest point
+``apri_straddle``           unpacker: a record taken from three beats      ``apri_basic``
+``apri_filler``             unpacker: a filler record                      ``apri_short_long``,
+                                                                           ``apri_timeout``
+``apri_clamped``            intake: a kept beat with a byte of -128        ``apri_clamp``
+``apri_stray_dropped``      intake: a packet dropped while a plain job     ``apri_stray``
+                            takes input
+``apri_held_next``          intake: a start beat numbered SEQ + 1 held     ``apri_stray``
+                            during a plain job
+``apri_lead_full``          intake: TVALID high with 516 beats held        ``apri_lead``
+``stall_apri``              top: TVALID held while TREADY is low on the    ``apri_basic``
+                            a-priori stream
+=========================== ============================================== ==========================
+
 Coverage
 --------
 

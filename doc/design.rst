@@ -480,8 +480,10 @@ sign and a 7-bit magnitude). We unpack the record from the a-priori stream in
 the input buffer, hold it beside the RE's sample until the rotation takes the
 RE, and from then on it travels inside the RE's own records: the RE store, the
 task, the engine context and the engine result, up to the LLR unit, which
-forms the extrinsic output from it. Plain jobs leave every record field of
-this section at zero, and no unit waits for a-priori input on their behalf.
+forms the extrinsic output from it. The input buffer gains two modules for
+this, ``dsd_input_apri`` and ``dsd_input_unpack``, and the records of the later
+units grow. Plain jobs leave every field of this section at zero, and no unit
+waits for a-priori input on their behalf.
 
 Intake
 ~~~~~~

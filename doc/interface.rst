@@ -514,6 +514,20 @@ LLRs held back by the block. As on the other streams, cycles in which the block
 holds the a-priori READY low never count toward the time-out, but idle cycles
 on another stream do.
 
+Counters
+~~~~~~~~
+
+ITERATIVE_RES and APRI_CLAMPED_BYTES belong to iterative jobs, and plain jobs
+never change them (see `Health counters`_). APRI_CLAMPED_BYTES counts the
+bytes of -128 among the job's L LLRs in every a-priori beat that the block
+keeps for the job, in the cycle it takes the beat, so it can grow by 16 in one
+cycle. Beats that are dropped or drained, and bytes past the job's last LLR,
+are not counted. A first beat that the block holds for the next job counts
+when that job takes it, and not at all when it is discarded.
+APRI_DROPPED_PACKETS counts the a-priori packets that STALE_PACKETS would
+count on the sample stream, by the same rules, together with the packets
+dropped as belonging to no job.
+
 Abort and failed status writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -660,15 +674,6 @@ Offset           Name                 Counts
 
 VOTES, RERUNS, RESUMES and DROPPED_LEVELS belong to interference mode, and
 jobs with NI = 0 never change them.
-
-ITERATIVE_RES and APRI_CLAMPED_BYTES belong to iterative jobs, and plain jobs
-never change them. APRI_CLAMPED_BYTES counts the bytes of -128 among the job's
-L LLRs in every a-priori beat that the block keeps for the job, in the cycle it
-takes the beat, so it counts up to 16 in one cycle. Beats that are dropped or
-drained, and bytes past the job's last LLR, are not counted. A first beat that
-the block holds for the next job counts when that job takes it, and not at all
-when it is discarded. APRI_DROPPED_PACKETS counts a held first beat that is
-later dropped as stale when the later job drops it.
 
 Engine results and their flags, prunes and visits (the fields of the detection
 chapter's engine result) count when the LLR unit takes the result from an

@@ -72,6 +72,9 @@ struct Task {
   int cls_group = 0;
   bool level_interferer[kMaxLayers] = {};
   int level_index[kMaxLayers] = {};
+  // Iterative jobs: L_A in level order and metric units (2^-6), positive favours bit 0
+  bool apri = false;
+  int apri_llr[kMaxLayers][kBitsMax] = {};
 };
 
 struct Result {
@@ -87,6 +90,11 @@ struct Result {
   bool counter_beat_ml = false;
   int prunes = 0;
   int ns = 0;
+  // Iterative jobs: delta is |L_D|, and missing marks a bit without a counter-hypothesis
+  bool apri = false;
+  int lmax = 0;
+  int apri_llr[kMaxLayers][kBitsMax] = {};
+  bool missing[kMaxLayers][kBitsMax] = {};
 };
 
 // Interferer votes of one parked RE
@@ -153,7 +161,9 @@ struct NodeVisit {
   int ahead_mod = 0;
   int ahead_re = 0;
   int ahead_im = 0;
-  uint32_t ahead_metric = 0;
+  uint32_t ahead_metric = 0;  // the bound (metric without A) in an iterative job
+  uint32_t penalty = 0;       // A of the visited point
+  bool own_level = false;     // the step that follows may take this level's own sibling
 };
 
 // How stage 1 ended
@@ -207,6 +217,8 @@ struct JobCfg {
   int vote_n = 0;
   int vbias = 0;
   int group_prbs = 0;
+  bool apri = false;
+  int apri_scale = 0;
 };
 
 struct Group {
@@ -267,6 +279,16 @@ struct Child {
   uint32_t increment = 0;
 };
 std::vector<Child> level_children(const Cplx& centre, int grid, int alphabet, int factor, int weight);
+
+// A-priori input of iterative jobs: a byte (-128 taken as -127) times APRI_SCALE
+// gives L_A in metric units, and A(x) is the sum of |L_A| over disagreeing bits
+int apri_metric(int byte, int apri_scale, bool* clamped = nullptr);
+uint32_t apri_axis_penalty(int mod, int index, int axis, const int apri_llr[kBitsMax]);
+uint32_t apri_penalty(int mod, int index_re, int index_im, const int apri_llr[kBitsMax]);
+int apri_point_label(int mod, int nearest_label, const int apri_llr[kBitsMax]);
+// Fills the task's a-priori values from one RE's bytes in original layer order;
+// returns the number of -128 bytes
+int apri_load(Task& task, const int perm[kMaxLayers], const int bytes[kMaxLayers][kBitsMax], int apri_scale);
 
 // Runs of the budget table; a re-run goes to the engine as a decided task
 enum RunKind { kKindDecided = 0, kKindExtended = 1, kKindResume = 2, kKindRerun = 3 };

@@ -1,6 +1,7 @@
 // Job level: descriptor checks, input framing, the detection chain and LLR packets
 #include <algorithm>
 #include <limits>
+#include <stdexcept>
 
 #include "dsd_model.h"
 
@@ -64,6 +65,8 @@ JobCfg decode_descriptor(const uint32_t desc[16], bool interference) {
   c.vote_n = vote_n & 0x7F;
   c.vbias = int(field(desc, 4, 24, 8));
   c.group_prbs = int(field(desc, 5, 0, 9));
+  c.apri = field(desc, 0, 16, 1) != 0;
+  c.apri_scale = int(field(desc, 5, 16, 8));
 
   // Counter levels from the root: i = 1 to NT, or the desired levels NI + 1 to NT
   const int levels = std::min(std::max(c.nt, 0), kMaxLayers);
@@ -86,6 +89,7 @@ JobCfg decode_descriptor(const uint32_t desc[16], bool interference) {
   for (int i = first_counter; i <= levels; i++) bad |= c.b[i - 1] < 1 || c.b[i - 1] > 8;
   bad |= c.llr_scale == 0;
   bad |= c.lmax == 0;
+  bad |= c.apri && c.apri_scale == 0;
   if (c.ni > 0) {
     bad |= vote_n < 1 || vote_n > 64;
     bad |= c.group_prbs < 1 || c.group_prbs > 273;
@@ -130,6 +134,8 @@ bool JobModel::insert_desc(int index, const uint32_t desc[16]) {
   Job job;
   std::copy(desc, desc + 16, job.desc);
   job.cfg = decode_descriptor(desc, interference_);
+  // The job level does not take the a-priori stream yet, so it refuses to run an iterative job
+  if (job.cfg.apri && !job.cfg.reject) throw std::logic_error("iterative jobs are not modelled at the job level");
   job.ill_cond = ill_cond_;
   jobs_.insert(jobs_.begin() + index, job);
   return true;

@@ -72,13 +72,14 @@ int64_t centre_scale(int grid, int mod) {
   return int64_t(std::llround(32768.0 * std::sqrt(kAlphaSquareInverse[mod & 3] / kAlphaSquareInverse[grid & 3])));
 }
 
-// Node metric of point (index_re, index_im) of modulation mod at centre c
+// Node metric of point (index_re, index_im) of modulation mod at centre c, with
+// the a-priori penalty of an iterative job added to the increment
 uint32_t child_metric(uint32_t parent, const Cplx& c, int grid, int top, int mod, int index_re, int index_im,
-                      int weight) {
+                      int weight, uint32_t penalty = 0) {
   uint32_t dist = distance(axis_term(c.re, point_coord(grid, mod, index_re)),
                            axis_term(c.im, point_coord(grid, mod, index_im)));
   uint64_t inc = ((uint64_t(dist) * uint64_t(weight)) >> 7) +
-                 uint64_t(energy_term(top, mod, index_re) + energy_term(top, mod, index_im));
+                 uint64_t(energy_term(top, mod, index_re) + energy_term(top, mod, index_im)) + uint64_t(penalty);
   return uint32_t(std::min<uint64_t>(uint64_t(parent) + inc, kMetricMax));
 }
 
@@ -337,6 +338,22 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
   if (tree.top < 0) return out;
   const int u = task.visits_start;
   int visits = 0;  // own visits of this run
+
+  // Per-axis penalty tables of the desired levels, filled at load
+  uint32_t penalty_table[kMaxLayers][2][16] = {};
+  bool penalised[kMaxLayers] = {};
+  for (int k = 0; k < ns && task.apri; k++) {
+    if (task.drop[k] || task.level_interferer[k]) continue;
+    penalised[k] = true;
+    int mod = task.level_mod[k];
+    for (int axis = 0; axis < 2; axis++)
+      for (int a = 0; a < mod_side(mod); a++)
+        penalty_table[k][axis][a] = apri_axis_penalty(mod, a, axis, task.apri_llr[k]);
+  }
+  auto penalty = [&](int k, int mod, int index_re, int index_im) -> uint32_t {
+    if (!penalised[k] || mod != task.level_mod[k]) return 0;
+    return penalty_table[k][0][index_re] + penalty_table[k][1][index_im];
+  };
   int path_mod[kMaxLayers] = {};
   int path_re[kMaxLayers] = {};
   int path_im[kMaxLayers] = {};
@@ -374,7 +391,7 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
       visits++;
       uint32_t parent = pm[tree.up[k]];
       pm[k] = child_metric(parent, levels[k].centre, task.level_mod[k], top_of(task.alphabet[k]), path_mod[k],
-                           path_re[k], path_im[k], task.weight[k]);
+                           path_re[k], path_im[k], task.weight[k], penalty(k, path_mod[k], path_re[k], path_im[k]));
       log_visit(tr, 1, k, path_mod[k], path_re[k], path_im[k], levels[k].centre, parent, pm[k]);
     }
     record(pm[0]);
@@ -409,11 +426,12 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
       const int grid = task.level_mod[k];
       const int top = top_of(task.alphabet[k]);
       uint32_t parent = pm[tree.up[k]];
-      uint32_t m = child_metric(parent, levels[k].centre, grid, top, mod, ir, ii, task.weight[k]);
+      const uint32_t node_penalty = penalty(k, mod, ir, ii);
+      uint32_t m = child_metric(parent, levels[k].centre, grid, top, mod, ir, ii, task.weight[k], node_penalty);
 
-      // Look-ahead sibling, not a visit
+      // Look-ahead sibling, not a visit; it keeps the bound, its metric without A
       Kept& s = kept[k];
-      s.valid = k > 0 && levels[k].take(s.mod, s.index_re, s.index_im);
+      s.valid = (k > 0 || task.apri) && levels[k].take(s.mod, s.index_re, s.index_im);
       if (s.valid)
         s.metric = child_metric(parent, levels[k].centre, grid, top, s.mod, s.index_re, s.index_im, task.weight[k]);
 
@@ -430,6 +448,8 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
         v.ahead_re = s.index_re;
         v.ahead_im = s.index_im;
         v.ahead_metric = s.metric;
+        v.penalty = node_penalty;
+        v.own_level = node_penalty > 0;
       }
       climb_from = -1;
       stale = 0;
@@ -453,9 +473,11 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
         continue;
       }
 
-      // Leaf or failing first child: step to the lowest kept sibling below the radius
+      // Leaf or failing node: step to the lowest kept sibling below the radius,
+      // from the node's own level when its A is above 0
       if (pass) record(m);
-      if (k == tree.top) {
+      const bool own_level = node_penalty > 0;
+      if (k == tree.top && !own_level) {
         tr.s1_stop = kS1StopTop;
         break;
       }
@@ -464,7 +486,7 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
         tr.s1_stop = kS1StopLimitClimb;
         break;
       }
-      int l = tree.up[k];
+      int l = own_level ? k : tree.up[k];
       for (; l < nt; l = tree.up[l]) {
         if (kept[l].valid && kept[l].metric < radius) break;
         if (kept[l].valid) stale++;
@@ -526,6 +548,19 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
   uint32_t mu[kMaxLayers][kBitsMax] = {};
   bool touched[kMaxLayers][kBitsMax] = {};
 
+  // Agreement s_b L_A of every path bit, and the largest one below each level
+  int agree[kMaxLayers][kBitsMax] = {};
+  int agree_below[kMaxLayers + 1] = {};
+  for (int j = 0; j < ns; j++) {
+    agree_below[j + 1] = agree_below[j];
+    if (!penalised[j]) continue;
+    for (int q = 0; q < mod_bits(task.level_mod[j]); q++) {
+      int llr = task.apri_llr[j][q];
+      agree[j][q] = ((best_label[j] >> q) & 1) ? -llr : llr;
+      agree_below[j + 1] = std::max(agree_below[j + 1], agree[j][q]);
+    }
+  }
+
   bool budget_out = false;
   for (int i = nt - ns + 1; i <= nt && !budget_out; i++) {
     int lk = nt - i;
@@ -536,7 +571,9 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
     int64_t shifted_re = shifted_centre(c_hat.re, task.factor[lk]);
     int64_t shifted_im = shifted_centre(c_hat.im, task.factor[lk]);
 
-    // Ranking
+    // Ranking. The extrinsic score adds the flip's penalty change and takes off
+    // the flipped bit's agreement; a flip changes that bit alone, so both are
+    // s_b L_A and the score is the plain one.
     struct Candidate {
       uint32_t score;
       int q;
@@ -571,12 +608,15 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
         budget_out = true;
         break;
       }
+      // A branch may still update its flipped bit and every bit below its level
+      int reach = std::max({0, agree[lk][cands[n].q], agree_below[lk]});
+      uint32_t branch_thr = uint32_t(std::min<uint64_t>(uint64_t(thr) + uint64_t(reach), kMetricMax));
       visits++;
       tr.counter_paths++;
       uint32_t m = child_metric(tr.metric[lk + 1], c_hat, mod, mod, mod, cands[n].index_re, cands[n].index_im,
-                                task.weight[lk]);
+                                task.weight[lk], penalty(lk, mod, cands[n].index_re, cands[n].index_im));
       log_visit(tr, 2, lk, mod, cands[n].index_re, cands[n].index_im, c_hat, tr.metric[lk + 1], m);
-      if (m >= thr) {
+      if (m >= branch_thr) {
         result.prunes++;
         continue;
       }
@@ -602,15 +642,33 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
         }
         visits++;
         uint32_t parent = m;
-        m = child_metric(parent, c, mod_j, mod_j, mod_j, re.index[0], im.index[0], task.weight[j]);
-        log_visit(tr, 2, j, mod_j, re.index[0], im.index[0], c, parent, m);
-        if (m >= thr) {
+        int pick_re = re.index[0];
+        int pick_im = im.index[0];
+        m = child_metric(parent, c, mod_j, mod_j, mod_j, pick_re, pick_im, task.weight[j],
+                         penalty(j, mod_j, pick_re, pick_im));
+
+        // The a-priori point, in the other lane of the same slot, wins only when strictly better
+        if (penalised[j]) {
+          int apri_re = 0;
+          int apri_im = 0;
+          indices_of_label(mod_j, apri_point_label(mod_j, label_of_indices(mod_j, pick_re, pick_im), task.apri_llr[j]),
+                           apri_re, apri_im);
+          uint32_t m_apri = child_metric(parent, c, mod_j, mod_j, mod_j, apri_re, apri_im, task.weight[j],
+                                         penalty(j, mod_j, apri_re, apri_im));
+          if (m_apri < m) {
+            m = m_apri;
+            pick_re = apri_re;
+            pick_im = apri_im;
+          }
+        }
+        log_visit(tr, 2, j, mod_j, pick_re, pick_im, c, parent, m);
+        if (m >= branch_thr) {
           result.prunes++;
           abandoned = true;
           break;
         }
-        cp_re[j] = re.index[0];
-        cp_im[j] = im.index[0];
+        cp_re[j] = pick_re;
+        cp_im[j] = pick_im;
       }
       if (budget_out) break;
       if (abandoned) continue;
@@ -631,11 +689,15 @@ EngineOut run_engine(const Task& task_in, SearchTrace* trace) {
   }
   tr.s2_visits = visits - tr.s1_visits;
 
-  // Result
+  // Result; an iterative job keeps |L_D| unclipped and marks missing counter-hypotheses
   result.visits = u + visits;
+  result.apri = task.apri;
+  result.lmax = task.lmax;
   for (int j = 0; j < ns; j++) {
     result.label[j] = best_label[j];
     for (int q = 0; q < mod_bits(task.level_mod[j]); q++) {
+      result.apri_llr[j][q] = penalised[j] ? task.apri_llr[j][q] : 0;
+      result.missing[j][q] = task.apri && !touched[j][q];
       if (!touched[j][q])
         result.delta[j][q] = task.lmax;
       else
@@ -667,11 +729,25 @@ LlrOut llr(const Result& result, int llr_scale) {
   int levels = result.ns == 0 ? nt : std::min(result.ns, nt);
   for (int k = 0; k < levels; k++) {
     for (int q = 0; q < mod_bits(result.level_mod[k]); q++) {
-      uint64_t scaled = (uint64_t(result.delta[k][q]) * uint64_t(llr_scale) + 512) >> 10;
+      int sign = ((result.label[k] >> q) & 1) ? -1 : 1;
+      // Extrinsic value of an iterative job: L_D - L_A clipped to Lmax, or Lmax
+      // with the path bit's sign when no counter-hypothesis was found
+      int64_t value = result.delta[k][q];
+      if (result.apri) {
+        int64_t lmax = result.lmax;
+        int64_t extrinsic = result.missing[k][q] ? sign * lmax : sign * value - result.apri_llr[k][q];
+        extrinsic = std::min(std::max(extrinsic, -lmax), lmax);
+        sign = extrinsic < 0 ? -1 : 1;
+        value = extrinsic < 0 ? -extrinsic : extrinsic;
+      }
+      uint64_t scaled = (uint64_t(value) * uint64_t(llr_scale) + 512) >> 10;
       int mag = int(std::min<uint64_t>(scaled, kLlrMagMax));
       if (scaled > uint64_t(kLlrMagMax)) out.saturations++;
-      if (mag == 0) mag = 1;
-      out.llr[k][q] = ((result.label[k] >> q) & 1) ? -mag : mag;
+      if (mag == 0) {
+        mag = 1;
+        sign = ((result.label[k] >> q) & 1) ? -1 : 1;
+      }
+      out.llr[k][q] = sign * mag;
     }
   }
   return out;

@@ -1043,6 +1043,7 @@ int main(int argc, char** argv) {
   test_health(rng);
   test_interference(rng);
   test_lookahead(rng);
+  test_apri(rng);
 
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0) std::printf("TEST PASSED\n");

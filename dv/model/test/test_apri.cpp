@@ -1,0 +1,708 @@
+// Iterative detection: penalty, stage 1 on bounds, stage 2 and extrinsic bytes
+#include <algorithm>
+#include <cstdio>
+#include <random>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "../dsd_model.h"
+#include "test_check.h"
+
+using namespace dsd;
+
+namespace {
+
+int value_of(int side, int index) { return 2 * index - side + 1; }
+
+// Sum of |L_A| over the label bits that disagree with the sign of their L_A
+uint32_t ref_penalty(int mod, int label, const int* llr) {
+  uint32_t sum = 0;
+  for (int q = 0; q < mod_bits(mod); q++) {
+    int bit = (label >> q) & 1;
+    if (llr[q] > 0 && bit == 1) sum += uint32_t(llr[q]);
+    if (llr[q] < 0 && bit == 0) sum += uint32_t(-llr[q]);
+  }
+  return sum;
+}
+
+uint32_t sat(int64_t v) { return uint32_t(std::min<int64_t>(v, kMetricMax)); }
+
+uint32_t node_penalty(const Task& t, int k, int index_re, int index_im) {
+  if (!t.apri) return 0;
+  int mod = t.level_mod[k];
+  return ref_penalty(mod, label_of_indices(mod, index_re, index_im), t.apri_llr[k]);
+}
+
+// Stage 1 written again from the chapter: each level keeps its whole child list
+// and a position, and the climb reads the child after the position
+struct RefStage1 {
+  bool have = false;
+  uint32_t d = 0;
+  int index_re[kMaxLayers] = {};
+  int index_im[kMaxLayers] = {};
+  uint32_t metric[kMaxLayers + 1] = {};
+  int visits = 0;
+  bool cap_hit = false;
+};
+
+RefStage1 ref_stage1(const Task& t) {
+  RefStage1 out;
+  const int nt = t.nt;
+  const int limit = std::min(t.t1, t.cap);
+  std::vector<Child> list[kMaxLayers];
+  size_t pos[kMaxLayers] = {};
+  uint32_t pm[kMaxLayers + 1] = {};
+  int vr[kMaxLayers] = {};
+  int vi[kMaxLayers] = {};
+  int ir[kMaxLayers] = {};
+  int ii[kMaxLayers] = {};
+  uint32_t radius = 0;
+  auto enter = [&](int k) {
+    int mod = t.level_mod[k];
+    list[k] = level_children(ref_centre(t, k, vr, vi), mod, 1 << mod, t.factor[k], t.weight[k]);
+    pos[k] = 0;
+  };
+  int k = nt - 1;
+  enter(k);
+  while (true) {
+    const Child& x = list[k][pos[k]];
+    out.visits++;
+    uint32_t a = node_penalty(t, k, x.index_re, x.index_im);
+    uint32_t m = sat(int64_t(pm[k + 1]) + x.increment + a);
+    bool pass = !out.have || m < radius;
+    if (pass) {
+      int side = mod_side(t.level_mod[k]);
+      ir[k] = x.index_re;
+      ii[k] = x.index_im;
+      vr[k] = value_of(side, x.index_re);
+      vi[k] = value_of(side, x.index_im);
+    }
+    if (pass && k > 0) {
+      pm[k] = m;
+      if (out.visits >= limit) {
+        out.cap_hit = true;
+        break;
+      }
+      k--;
+      enter(k);
+      continue;
+    }
+    if (pass) {
+      radius = m;
+      out.have = true;
+      out.d = m;
+      for (int j = 0; j < nt; j++) {
+        out.index_re[j] = ir[j];
+        out.index_im[j] = ii[j];
+        out.metric[j] = j == 0 ? m : pm[j];
+      }
+    }
+    bool own = a > 0;
+    if (k == nt - 1 && !own) break;
+    if (out.visits >= limit) {
+      out.cap_hit = true;
+      break;
+    }
+    int l = own ? k : k + 1;
+    for (; l < nt; l++) {
+      if (pos[l] + 1 >= list[l].size()) continue;
+      if (sat(int64_t(pm[l + 1]) + list[l][pos[l] + 1].increment) < radius) break;
+    }
+    if (l >= nt) break;
+    k = l;
+    pos[l]++;
+  }
+  return out;
+}
+
+struct RefResult {
+  int label[kMaxLayers] = {};
+  int delta[kMaxLayers][kBitsMax] = {};
+  bool missing[kMaxLayers][kBitsMax] = {};
+  int visits = 0;
+  int prunes = 0;
+  bool s2_cap_hit = false;
+  bool beat = false;
+};
+
+// Stage 2 written again from the chapter
+RefResult ref_stage2(const Task& t, const RefStage1& s1) {
+  RefResult out;
+  const int nt = t.nt;
+  int vr[kMaxLayers] = {};
+  int vi[kMaxLayers] = {};
+  Cplx centre[kMaxLayers];
+  for (int k = nt - 1; k >= 0; k--) {
+    int side = mod_side(t.level_mod[k]);
+    centre[k] = ref_centre(t, k, vr, vi);
+    vr[k] = value_of(side, s1.index_re[k]);
+    vi[k] = value_of(side, s1.index_im[k]);
+    out.label[k] = label_of_indices(t.level_mod[k], s1.index_re[k], s1.index_im[k]);
+  }
+  int agree[kMaxLayers][kBitsMax] = {};
+  for (int k = 0; k < nt; k++)
+    for (int q = 0; q < mod_bits(t.level_mod[k]); q++)
+      agree[k][q] = t.apri ? (((out.label[k] >> q) & 1) ? -t.apri_llr[k][q] : t.apri_llr[k][q]) : 0;
+
+  const uint32_t d = s1.d;
+  int64_t mu[kMaxLayers][kBitsMax];
+  bool touched[kMaxLayers][kBitsMax] = {};
+  int visits = s1.visits;
+  bool stop = false;
+  for (int i = 1; i <= nt && !stop; i++) {
+    int k = nt - i;
+    int mod = t.level_mod[k];
+    int side = mod_side(mod);
+    int64_t sr = ref_shifted(centre[k].re, t.factor[k]);
+    int64_t si = ref_shifted(centre[k].im, t.factor[k]);
+    std::vector<std::pair<uint32_t, int>> rank;
+    for (int q = 0; q < mod_bits(mod); q++) {
+      int a = 0;
+      int b = 0;
+      indices_of_label(mod, out.label[k] ^ (1 << q), a, b);
+      rank.push_back({ref_order_term(sr, value_of(side, a)) + ref_order_term(si, value_of(side, b)), q});
+    }
+    std::sort(rank.begin(), rank.end());
+    int kept = std::min(t.b[i - 1], mod_bits(mod));
+    for (int n = 0; n < kept && !stop; n++) {
+      int q = rank[size_t(n)].second;
+      int largest = std::max(0, agree[k][q]);
+      for (int j = 0; j < k; j++)
+        for (int p = 0; p < mod_bits(t.level_mod[j]); p++) largest = std::max(largest, agree[j][p]);
+      uint32_t thr = sat(int64_t(d) + t.lmax + largest);
+      if (visits >= t.cap) {
+        out.s2_cap_hit = true;
+        stop = true;
+        break;
+      }
+      visits++;
+      int cr[kMaxLayers];
+      int ci[kMaxLayers];
+      int cvr[kMaxLayers];
+      int cvi[kMaxLayers];
+      for (int j = 0; j < nt; j++) {
+        cr[j] = s1.index_re[j];
+        ci[j] = s1.index_im[j];
+        cvr[j] = vr[j];
+        cvi[j] = vi[j];
+      }
+      indices_of_label(mod, out.label[k] ^ (1 << q), cr[k], ci[k]);
+      cvr[k] = value_of(side, cr[k]);
+      cvi[k] = value_of(side, ci[k]);
+      int64_t m = sat(int64_t(s1.metric[k + 1]) + ref_increment(centre[k], mod, cvr[k], cvi[k], t.weight[k]) +
+                      node_penalty(t, k, cr[k], ci[k]));
+      if (m >= thr) {
+        out.prunes++;
+        continue;
+      }
+      bool abandoned = false;
+      for (int j = k - 1; j >= 0; j--) {
+        int mj = t.level_mod[j];
+        int sj = mod_side(mj);
+        Cplx c = ref_centre(t, j, cvr, cvi);
+        int nr = ref_axis_set(ref_shifted(c.re, t.factor[j]), sj)[0];
+        int ni = ref_axis_set(ref_shifted(c.im, t.factor[j]), sj)[0];
+        if (visits >= t.cap) {
+          out.s2_cap_hit = true;
+          stop = true;
+          break;
+        }
+        visits++;
+        auto metric_of = [&](int a, int b) {
+          return sat(m + ref_increment(c, mj, value_of(sj, a), value_of(sj, b), t.weight[j]) +
+                     node_penalty(t, j, a, b));
+        };
+        int64_t best = metric_of(nr, ni);
+        if (t.apri) {
+          int label = label_of_indices(mj, nr, ni);
+          for (int p = 0; p < mod_bits(mj); p++) {
+            if (t.apri_llr[j][p] > 0) label &= ~(1 << p);
+            if (t.apri_llr[j][p] < 0) label |= 1 << p;
+          }
+          int ar = 0;
+          int ai = 0;
+          indices_of_label(mj, label, ar, ai);
+          if (metric_of(ar, ai) < best) {
+            best = metric_of(ar, ai);
+            nr = ar;
+            ni = ai;
+          }
+        }
+        m = best;
+        if (m >= thr) {
+          out.prunes++;
+          abandoned = true;
+          break;
+        }
+        cr[j] = nr;
+        ci[j] = ni;
+        cvr[j] = value_of(sj, nr);
+        cvi[j] = value_of(sj, ni);
+      }
+      if (stop || abandoned) continue;
+      if (m < d) out.beat = true;
+      for (int j = 0; j < nt; j++) {
+        int diff = label_of_indices(t.level_mod[j], cr[j], ci[j]) ^ out.label[j];
+        for (int p = 0; p < mod_bits(t.level_mod[j]); p++) {
+          if (!((diff >> p) & 1)) continue;
+          if (!touched[j][p] || m < mu[j][p]) mu[j][p] = m;
+          touched[j][p] = true;
+        }
+      }
+    }
+  }
+  out.visits = visits;
+  for (int j = 0; j < nt; j++)
+    for (int p = 0; p < mod_bits(t.level_mod[j]); p++) {
+      out.missing[j][p] = t.apri && !touched[j][p];
+      out.delta[j][p] = touched[j][p] ? int(std::max<int64_t>(mu[j][p] - d, 0)) : t.lmax;
+    }
+  return out;
+}
+
+// Output byte of one bit from the LLR Bytes rules
+int ref_byte(bool apri, int path_bit, int delta, bool missing, int llr_a, int lmax, int scale) {
+  int s = path_bit ? -1 : 1;
+  int64_t value = int64_t(s) * delta;
+  if (apri) {
+    value = missing ? int64_t(s) * lmax : int64_t(s) * delta - llr_a;
+    value = std::max<int64_t>(std::min<int64_t>(value, lmax), -lmax);
+  }
+  int64_t mag = std::min<int64_t>(((value < 0 ? -value : value) * scale + 512) >> 10, 127);
+  if (mag == 0) return s;
+  return value < 0 ? -int(mag) : int(mag);
+}
+
+void budget(Task& t, std::mt19937& rng) {
+  t.t1 = t.nt + int(rng() % 30);
+  int t2 = 0;
+  for (int i = 0; i < kMaxLayers; i++) {
+    t.b[i] = 1 + int(rng() % 8);
+    if (i < t.nt) t2 += t.b[i] * (t.nt - i);
+  }
+  t.cap = t.t1 + t2 - (rng() % 3 == 0 ? int(rng() % unsigned(t2 + 1)) : 0);
+  t.lmax = 64 + int(rng() % 4000);
+}
+
+// L_A from random bytes: zero, small, large or extreme, with the scale's extremes
+void random_priors(Task& t, std::mt19937& rng) {
+  int bytes[kMaxLayers][kBitsMax] = {};
+  int style = int(rng() % 4);
+  for (int l = 0; l < kMaxLayers; l++)
+    for (int q = 0; q < kBitsMax; q++) {
+      switch (style) {
+        case 0: bytes[l][q] = rng() % 3 == 0 ? int(rng() % 11) - 5 : 0; break;
+        case 1: bytes[l][q] = int(rng() % 256) - 128; break;
+        case 2: bytes[l][q] = rng() % 2 ? 127 : -128; break;
+        default: bytes[l][q] = int(rng() % 41) - 20; break;
+      }
+    }
+  int scales[4] = {1, 255, 64, 1 + int(rng() % 255)};
+  int perm[kMaxLayers] = {0, 1, 2, 3};
+  std::shuffle(perm, perm + t.nt, rng);
+  apri_load(t, perm, bytes, scales[rng() % 4]);
+}
+
+void test_penalty(std::mt19937& rng) {
+  for (int mod = 0; mod < kNumMods; mod++)
+    for (int n = 0; n < 200; n++) {
+      int llr[kBitsMax] = {};
+      for (int q = 0; q < kBitsMax; q++) llr[q] = rng() % 4 == 0 ? 0 : int(rng() % 64771) - 32385;
+      for (int label = 0; label < (1 << mod_bits(mod)); label++) {
+        int a = 0;
+        int b = 0;
+        indices_of_label(mod, label, a, b);
+        uint32_t want = ref_penalty(mod, label, llr);
+        check(apri_penalty(mod, a, b, llr) == want, "penalty of mod " + std::to_string(mod) + " label " +
+                                                        std::to_string(label));
+        check(apri_axis_penalty(mod, a, 0, llr) + apri_axis_penalty(mod, b, 1, llr) == want, "axis split");
+
+        // A Gray flip of bit q changes that bit's term alone, by s_b L_A
+        for (int q = 0; q < mod_bits(mod); q++) {
+          int s = ((label >> q) & 1) ? -1 : 1;
+          int64_t change = int64_t(ref_penalty(mod, label ^ (1 << q), llr)) - want;
+          check(change == int64_t(s) * llr[q], "penalty change of a flip is the flipped bit's agreement");
+        }
+      }
+    }
+
+  // The chapter's 16-QAM example
+  {
+    int llr[kBitsMax] = {2560, -640, 0, 320};
+    int a = 0;
+    int b = 0;
+    indices_of_label(1, 0x5, a, b);
+    check(a == 0 && b == 2 && apri_axis_penalty(1, a, 0, llr) == 2560 && apri_axis_penalty(1, b, 1, llr) == 640 &&
+              apri_penalty(1, a, b, llr) == 3200,
+          "16-QAM penalty example");
+  }
+
+  // Byte conversion and its extremes
+  bool clamped = false;
+  check(apri_metric(0x80, 64, &clamped) == -127 * 64 && clamped, "-128 taken as -127 and flagged");
+  check(apri_metric(127, 1, &clamped) == 127 && !clamped, "+127 at APRI_SCALE 1");
+  check(apri_metric(0x81, 1) == -127, "-127 at APRI_SCALE 1");
+  check(apri_metric(127, 255) == 32385, "+127 at APRI_SCALE 255");
+  check(apri_metric(0x80, 255) == -32385, "-128 at APRI_SCALE 255");
+  check(apri_metric(0, 255) == 0, "0 stays 0");
+
+  // Loading: level k takes layer perm[k]'s bytes, and -128 bytes are counted
+  Task t;
+  t.nt = 3;
+  t.level_mod[0] = 1;
+  t.level_mod[1] = 0;
+  t.level_mod[2] = 3;
+  int bytes[kMaxLayers][kBitsMax] = {};
+  for (int l = 0; l < kMaxLayers; l++)
+    for (int q = 0; q < kBitsMax; q++) bytes[l][q] = 10 * l + q + 1;
+  bytes[2][1] = -128;
+  bytes[0][3] = -128;
+  int perm[kMaxLayers] = {2, 0, 1, 3};
+  int count = apri_load(t, perm, bytes, 2);
+  check(count == 1, "only bytes of the levels' own bits are counted");
+  check(t.apri && t.apri_llr[0][1] == -254 && t.apri_llr[0][0] == 42 && t.apri_llr[1][1] == 4 &&
+            t.apri_llr[1][2] == 0 && t.apri_llr[2][7] == 36 && t.apri_llr[3][0] == 0,
+        "a-priori values in level order");
+}
+
+void compare(const Result& got, const RefResult& want, const RefStage1& s1, const Task& t, int scale,
+             const std::string& id) {
+  check(got.visits == want.visits, id + ": visits " + std::to_string(got.visits) + " against " +
+                                       std::to_string(want.visits));
+  check(got.s1_cap_hit == s1.cap_hit, id + ": s1_cap_hit");
+  check(got.s2_cap_hit == want.s2_cap_hit, id + ": s2_cap_hit");
+  check(got.prunes == want.prunes, id + ": prunes");
+  check(got.counter_beat_ml == want.beat, id + ": counter_beat_ml");
+  LlrOut bytes = llr(got, scale);
+  for (int k = 0; k < t.nt; k++) {
+    check(got.label[k] == want.label[k], id + ": label of level " + std::to_string(k));
+    for (int q = 0; q < mod_bits(t.level_mod[k]); q++) {
+      check(got.delta[k][q] == want.delta[k][q] && got.missing[k][q] == want.missing[k][q],
+            id + ": |L_D| of level " + std::to_string(k) + " bit " + std::to_string(q));
+      int byte = ref_byte(t.apri, (want.label[k] >> q) & 1, want.delta[k][q], want.missing[k][q], t.apri_llr[k][q],
+                          t.lmax, scale);
+      check(bytes.llr[k][q] == byte, id + ": byte " + std::to_string(bytes.llr[k][q]) + " against " +
+                                         std::to_string(byte));
+    }
+  }
+}
+
+// Model against the second implementation, with the invariants
+void test_against_reference(std::mt19937& rng) {
+  int s1_climbs_own = 0;
+  int opposite = 0;
+  int ones = 0;
+  int missing = 0;
+  for (int n = 0; n < 30000; n++) {
+    int nt = 1 + int(rng() % 4);
+    Task t = random_task(rng, nt, 3, 1 + int(rng() % 3 == 0 ? 60000 : 3000));
+    budget(t, rng);
+    random_priors(t, rng);
+    int scale = 1 + int(rng() % 255);
+    std::string id = "a-priori case " + std::to_string(n);
+
+    SearchTrace tr;
+    tr.log_nodes = true;
+    Result got = engine(t, &tr);
+    RefStage1 s1 = ref_stage1(t);
+    check(s1.have && tr.have_leaf, id + ": no leaf");
+    check(tr.s1_visits == s1.visits && tr.d_ml == s1.d, id + ": stage 1 " + std::to_string(tr.s1_visits) + " visits d " +
+                                                              std::to_string(tr.d_ml) + " against " +
+                                                              std::to_string(s1.visits) + " d " + std::to_string(s1.d));
+    for (int k = 0; k < nt; k++)
+      check(tr.index_re[k] == s1.index_re[k] && tr.index_im[k] == s1.index_im[k], id + ": stage-1 path");
+    compare(got, ref_stage2(t, s1), s1, t, scale, id);
+
+    // Invariants: the budget, L_D with the path bit's sign, the clip, no zero byte
+    check(got.visits <= t.t1 + [&] {
+      int t2 = 0;
+      for (int i = 0; i < nt; i++) t2 += t.b[i] * (nt - i);
+      return t2;
+    }() && got.visits <= t.cap, id + ": visits above T1 + T2");
+    LlrOut bytes = llr(got, scale);
+    for (const NodeVisit& v : tr.nodes)
+      if (v.stage == 1 && v.own_level) s1_climbs_own++;
+    for (int k = 0; k < nt; k++)
+      for (int q = 0; q < mod_bits(t.level_mod[k]); q++) {
+        int path_sign = ((got.label[k] >> q) & 1) ? -1 : 1;
+        check(got.delta[k][q] >= 0 && got.delta[k][q] < t.lmax + 32385 + 1, id + ": |L_D| out of range");
+        int64_t extrinsic = got.missing[k][q] ? int64_t(path_sign) * t.lmax
+                                              : int64_t(path_sign) * got.delta[k][q] - t.apri_llr[k][q];
+        int64_t clipped = std::max<int64_t>(std::min<int64_t>(extrinsic, t.lmax), -t.lmax);
+        int64_t bound = std::min<int64_t>((int64_t(t.lmax) * scale + 512) >> 10, 127);
+        int b = bytes.llr[k][q];
+        check(b != 0 && b >= -127 && b <= 127, id + ": byte 0 or out of range");
+        check(std::abs(b) <= std::max<int64_t>(bound, 1), id + ": byte above the scaled clip");
+        if (b * path_sign < 0) opposite++;
+        if (std::abs(b) == 1) ones++;
+        if (got.missing[k][q]) missing++;
+        if (clipped != 0 && ((clipped * scale + (clipped > 0 ? 512 : -512)) / 1024) != 0)
+          check((b < 0) == (clipped < 0), id + ": byte sign differs from L_E");
+      }
+  }
+  std::printf("a-priori random cases: %d own-level steps, %d bytes against the path bit, %d of magnitude 1, "
+              "%d without counter-hypothesis\n",
+              s1_climbs_own, opposite, ones, missing);
+  check(s1_climbs_own > 0 && opposite > 0 && ones > 0 && missing > 0, "random a-priori cases reach every rule");
+}
+
+// Every L_A = 0 gives the plain result bit for bit, cap hits and counter paths below d included
+void test_zero_priors(std::mt19937& rng) {
+  int cap_hits = 0;
+  int beats = 0;
+  int ones = 0;
+  for (int n = 0; n < 30000; n++) {
+    int nt = 1 + int(rng() % 4);
+    Task plain = random_task(rng, nt, 3, 1 + int(rng() % 3 == 0 ? 60000 : 3000));
+    budget(plain, rng);
+    if (n % 4 == 0) plain.t1 = nt;
+    Task zero = plain;
+    int bytes[kMaxLayers][kBitsMax] = {};
+    int perm[kMaxLayers] = {0, 1, 2, 3};
+    apri_load(zero, perm, bytes, 1 + int(rng() % 255));
+    int scale = 1 + int(rng() % 255);
+    SearchTrace tp;
+    SearchTrace tz;
+    Result rp = engine(plain, &tp);
+    Result rz = engine(zero, &tz);
+    LlrOut bp = llr(rp, scale);
+    LlrOut bz = llr(rz, scale);
+    std::string id = "zero priors case " + std::to_string(n);
+    bool same = rp.visits == rz.visits && rp.s1_cap_hit == rz.s1_cap_hit && rp.s2_cap_hit == rz.s2_cap_hit &&
+                rp.counter_beat_ml == rz.counter_beat_ml && rp.prunes == rz.prunes && tp.s1_visits == tz.s1_visits &&
+                tp.d_ml == tz.d_ml && bp.saturations == bz.saturations;
+    for (int k = 0; k < kMaxLayers; k++) {
+      same &= rp.label[k] == rz.label[k];
+      for (int q = 0; q < kBitsMax; q++) {
+        same &= bp.llr[k][q] == bz.llr[k][q];
+        if (!rz.missing[k][q]) same &= rp.delta[k][q] == rz.delta[k][q];
+        if (q < mod_bits(plain.level_mod[k]) && k < nt && std::abs(bz.llr[k][q]) == 1 && rz.delta[k][q] == 0) ones++;
+      }
+    }
+    check(same, id + ": differs from the plain job");
+    cap_hits += rp.s1_cap_hit;
+    beats += rp.counter_beat_ml;
+  }
+  std::printf("zero priors: 30000 REs equal to plain, %d stage-1 cap hits, %d counter paths below d, "
+              "%d bytes of +-1 from L_D = 0\n",
+              cap_hits, beats, ones);
+  check(cap_hits > 0 && beats > 0 && ones > 0, "zero-prior cases reach cap hits and counter paths below d");
+}
+
+// Small trees without a cap: stage 1 returns a real path and nearly always the MAP point
+void test_map(std::mt19937& rng) {
+  int misses = 0;
+  int total = 0;
+  for (int n = 0; n < 4000; n++) {
+    int nt = 1 + int(rng() % 2);
+    Task t = random_task(rng, nt, 1, 3000);
+    for (int k = 0; k < nt; k++) t.factor[k] = consistent_factor(t.level_mod[k], t.weight[k]);
+    budget(t, rng);
+    t.t1 = 4000;
+    t.cap = 5000;
+    random_priors(t, rng);
+    SearchTrace tr;
+    engine(t, &tr);
+    int64_t best = -1;
+    int points0 = mod_side(t.level_mod[0]);
+    int points1 = nt > 1 ? mod_side(t.level_mod[1]) : 1;
+    for (int a1 = 0; a1 < points1; a1++)
+      for (int b1 = 0; b1 < points1; b1++)
+        for (int a0 = 0; a0 < points0; a0++)
+          for (int b0 = 0; b0 < points0; b0++) {
+            int ir[kMaxLayers] = {a0, a1};
+            int ii[kMaxLayers] = {b0, b1};
+            int64_t m = ref_path_metric(t, ir, ii);
+            for (int k = 0; k < nt; k++) m += node_penalty(t, k, ir[k], ii[k]);
+            m = std::min<int64_t>(m, kMetricMax);
+            if (best < 0 || m < best) best = m;
+          }
+    int64_t path = ref_path_metric(t, tr.index_re, tr.index_im);
+    for (int k = 0; k < nt; k++) path += node_penalty(t, k, tr.index_re[k], tr.index_im[k]);
+    path = std::min<int64_t>(path, kMetricMax);
+    check(int64_t(tr.d_ml) == path, "a-priori MAP case " + std::to_string(n) + ": d is not its path's metric");
+    check(int64_t(tr.d_ml) >= best, "a-priori MAP case " + std::to_string(n) + ": d below the exhaustive minimum");
+    total++;
+    if (int64_t(tr.d_ml) != best) misses++;
+  }
+  std::printf("a-priori stage 1 without a cap: %d of %d small trees miss the exhaustive MAP point\n", misses, total);
+}
+
+Task single_level(int mod, int centre_re, int centre_im, int weight) {
+  Task t;
+  t.nt = 1;
+  t.level_mod[0] = mod;
+  t.ybar[0].re = centre_re;
+  t.ybar[0].im = centre_im;
+  t.weight[0] = weight;
+  t.factor[0] = consistent_factor(mod, weight);
+  t.t1 = 20;
+  t.b[0] = 4;
+  t.cap = 20 + 4;
+  t.lmax = 32 * 64;
+  t.apri = true;
+  return t;
+}
+
+// The chapter's examples
+void test_examples() {
+  // Own-level step: one QPSK level, centre (0.2, 1), w = 10, L_A of b0 = -20
+  {
+    Task t = single_level(0, 205, 1024, 1280);
+    t.apri_llr[0][0] = -1280;
+    check(t.factor[0] == 2156, "example factor");
+    SearchTrace tr;
+    tr.log_nodes = true;
+    Result r = engine(t, &tr);
+    std::vector<NodeVisit> s1;
+    for (const NodeVisit& v : tr.nodes)
+      if (v.stage == 1) s1.push_back(v);
+    check(s1.size() == 2, "own-level example: two stage-1 visits");
+    if (s1.size() == 2) {
+      check(s1[0].index_re == 1 && s1[0].index_im == 1 && s1[0].metric == 1680 && s1[0].penalty == 1280 &&
+                s1[0].ahead && s1[0].ahead_re == 0 && s1[0].ahead_im == 1 && s1[0].ahead_metric == 920,
+            "own-level example: first leaf (+1, +1) at 1680 keeps (-1, +1) at bound 920");
+      check(s1[1].index_re == 0 && s1[1].metric == 920 && s1[1].climb_from == 0, "own-level example: (-1, +1) at 920");
+    }
+    check(tr.d_ml == 920 && r.label[0] == 1, "own-level example: d = 920, path label b0 b1 = 1 0");
+    // Plain, the search stops at the first leaf
+    Task p = t;
+    p.apri = false;
+    SearchTrace tp;
+    engine(p, &tp);
+    check(tp.s1_visits == 1 && tp.d_ml == 400, "own-level example: the plain search stops at (+1, +1)");
+  }
+
+  // R6-1: 64-QAM level, w = 3, real centre 4.2, L_A = +100 on b2, b = 4
+  {
+    Task t = single_level(2, 4301, 1024, 384);
+    t.apri_llr[0][2] = 6400;
+    SearchTrace tr;
+    tr.log_nodes = true;
+    Result r = engine(t, &tr);
+    int ir = 0;
+    int ii = 0;
+    indices_of_label(2, r.label[0], ir, ii);
+    check(ir == 5 && ii == 4 && tr.d_ml == 410, "R6-1: path (+3, +1) at 410");
+    bool flip_first = tr.nodes.size() > size_t(tr.s1_visits) && tr.nodes[size_t(tr.s1_visits)].index_re == 6 &&
+                      tr.nodes[size_t(tr.s1_visits)].index_im == 4 && tr.nodes[size_t(tr.s1_visits)].metric == 6630;
+    check(flip_first, "R6-1: the flip of b2 to (+5, +1) is the first counter path, at 6630");
+    std::vector<int> order;
+    for (size_t n = size_t(tr.s1_visits); n < tr.nodes.size(); n++)
+      order.push_back(label_of_indices(2, tr.nodes[n].index_re, tr.nodes[n].index_im) ^ r.label[0]);
+    check(order == std::vector<int>({1 << 2, 1 << 5, 1 << 1, 1 << 4}), "R6-1: counter paths flip b2, b5, b1, b4");
+    check(r.delta[0][2] == 6220 && !r.missing[0][2], "R6-1: |L_D| of b2 = 6220");
+    LlrOut o = llr(r, 16);
+    check(o.llr[0][2] == -3, "R6-1: b2 leaves as -3 at LLR_SCALE 1.0, got " + std::to_string(o.llr[0][2]));
+  }
+
+  // R6-2: two QPSK levels, w = 10, root flip moves the leaf centre to -0.2, leaf L_A of b0 = +40
+  {
+    Task t;
+    t.nt = 2;
+    t.level_mod[0] = 0;
+    t.level_mod[1] = 0;
+    t.ybar[1].re = -241;
+    t.ybar[1].im = 1024;
+    t.ybar[0].re = 410;
+    t.ybar[0].im = 410;
+    t.rbar[rbar_index(0, 1)].re = -614;
+    for (int k = 0; k < 2; k++) {
+      t.weight[k] = 1280;
+      t.factor[k] = 2156;
+    }
+    t.t1 = 20;
+    t.b[0] = 2;
+    t.b[1] = 2;
+    t.cap = 26;
+    t.lmax = 32 * 64;
+    t.apri = true;
+    t.apri_llr[0][0] = 2560;
+    SearchTrace tr;
+    tr.log_nodes = true;
+    Result r = engine(t, &tr);
+    check(tr.d_ml == 970 && r.label[1] == 0 && r.label[0] == 0, "R6-2: path (+1, +1), (+1, +1) at 970");
+    check(r.delta[1][0] == 320 && !r.missing[1][0], "R6-2: |L_D| of the root's b0 = 320, got " +
+                                                        std::to_string(r.delta[1][0]));
+    LlrOut o = llr(r, 16);
+    check(o.llr[1][0] == 5, "R6-2: the root's b0 leaves as +5");
+    // With the nearest point alone the branch reaches the threshold
+    uint32_t via_nearest = 0;
+    for (const NodeVisit& v : tr.nodes)
+      if (v.stage == 2 && v.level == 0 && v.parent == 370) via_nearest = v.metric;
+    check(via_nearest == 1290, "R6-2: the a-priori point (+1, +1) is taken at 1290");
+  }
+
+  // Strong priors against the channel on a QPSK level: the extrinsic value is the channel's
+  // own LLR, to the floor of the distance sum
+  std::mt19937 rng(5);
+  int checked = 0;
+  for (int n = 0; n < 3000; n++) {
+    int w = 64 + int(rng() % 4000);
+    Task t = single_level(0, int(rng() % 4097) - 2048, int(rng() % 4097) - 2048, w);
+    t.b[0] = 2;
+    t.lmax = 60000;
+    Task p = t;
+    p.apri = false;
+    Result rp = engine(p);
+    // priors of +-127 at APRI_SCALE 255 against the plain path's bits
+    for (int q = 0; q < 2; q++) t.apri_llr[0][q] = ((rp.label[0] >> q) & 1) ? 32385 : -32385;
+    Result r = engine(t);
+    for (int q = 0; q < 2; q++) {
+      int sp = ((rp.label[0] >> q) & 1) ? -1 : 1;
+      int s = ((r.label[0] >> q) & 1) ? -1 : 1;
+      int64_t plain = int64_t(sp) * rp.delta[0][q];
+      int64_t extrinsic = int64_t(s) * r.delta[0][q] - t.apri_llr[0][q];
+      check(sp != s, "strong priors: the path follows the prior");
+      if (rp.delta[0][q] < t.lmax) {
+        check(std::abs(extrinsic - plain) <= 1, "strong priors: extrinsic " + std::to_string(extrinsic) +
+                                                    " against the plain LLR " + std::to_string(plain));
+        checked++;
+      }
+    }
+  }
+  check(checked > 5000, "strong priors: enough bits compared");
+}
+
+void test_descriptor() {
+  uint32_t desc[16] = {};
+  desc[0] = 7 | (1u << 16);
+  desc[1] = 1 | (1u << 4) | (1u << 16);
+  desc[2] = (1u << 4) | (1u << 17);
+  desc[3] = 4 | (1u << 8) | (16u << 24);
+  desc[4] = 2048;
+  desc[5] = 64u << 16;
+  JobCfg c = decode_descriptor(desc);
+  check(c.apri && c.apri_scale == 64 && !c.reject && c.seq == 7, "APRI and APRI_SCALE decoded");
+  desc[5] = 0;
+  check(decode_descriptor(desc).reject, "APRI with APRI_SCALE 0 is rejected");
+  desc[0] = 7;
+  c = decode_descriptor(desc);
+  check(!c.apri && !c.reject, "APRI_SCALE 0 is ignored in a plain job");
+  desc[5] = 0xFFu << 16;
+  c = decode_descriptor(desc);
+  check(!c.apri && !c.reject && c.apri_scale == 255 && c.group_prbs == 0, "APRI_SCALE of a plain job is ignored");
+
+  // The job level refuses an iterative job rather than run it as a plain one
+  desc[0] = 7 | (1u << 16);
+  JobModel m;
+  bool refused = false;
+  try {
+    m.push_desc(desc);
+  } catch (const std::logic_error&) {
+    refused = true;
+  }
+  check(refused, "the job-level model refuses an iterative job");
+}
+
+}  // namespace
+
+void test_apri(std::mt19937& rng) {
+  test_penalty(rng);
+  test_examples();
+  test_descriptor();
+  test_zero_priors(rng);
+  test_against_reference(rng);
+  test_map(rng);
+}

@@ -165,7 +165,8 @@ Stage 1 is a depth-first search with radius reduction. It stops when its
 visits reach its limit or when the search space is exhausted, and returns the
 best leaf it has visited. The limit is reached when the RE's visits reach cap
 or stage 1's own visits reach S1, which is T1 in plain mode and is given by the
-run in interference mode (Runs and budget).
+run in interference mode (Runs and budget). An iterative job adds an a-priori
+penalty to the metric and climbs on bounds (Iterative detection).
 
 Visits are counted as in the one-node-per-cycle architecture that the thesis
 uses for its complexity figures (chapter 3, simulation setup): every visit
@@ -267,7 +268,8 @@ Stage 2
 
 Stage 2 has the threshold ``thr = min(d_ML + Lmax, 2^24 - 1)`` and a minimum
 ``μ[k][q]``, untouched at the start, for every bit q of every level k. It
-visits levels from the root down, i = 1 to NT with k = NT - i:
+visits levels from the root down, i = 1 to NT with k = NT - i (an iterative
+job changes the threshold and the extension, see Iterative detection):
 
 1. Ranking (no visit). Each of the Q bits of level k gives a candidate: flip
    bit q of x̂_k's label, which moves one axis. Its score is the order distance
@@ -308,7 +310,8 @@ magnitudes of levels at or above NT, and of bits beyond a level's modulation,
 are 0. ``s1_cap_hit`` is set when stage 1 ended because its visits reached
 min(T1, cap), even if the tree would have been exhausted at the next step.
 ``counter_beat_ml`` is set when a finished counter path is strictly below
-d_ML. The abandoned paths are those that reached ``thr``, and a path cut by
+d_ML. An iterative job's result carries the a-posteriori magnitudes instead
+(Iterative detection). The abandoned paths are those that reached ``thr``, and a path cut by
 the budget is not counted.
 
 LLR bytes
@@ -325,7 +328,8 @@ the bytes in level order; the reorder buffer puts them back in original layer
 order through ``perm``.
 
 Erased REs do not enter the engines. Their bytes are all 0 with the erasure
-flag set.
+flag set. An iterative job sends extrinsic bytes by the rule of the Iterative
+detection section.
 
 Interference mode
 -----------------
@@ -643,3 +647,230 @@ metric uses X = (2290, -2290): e = (-959, 1880), D = 56 + 215 = 271, and
 E = 26 + 26 from the table for top 16-QAM, so inc = ((271·64) >> 7) + 52 =
 187 (2.92 in LLR units). All 20 children come out in this way, and here their
 increments rise strictly along the order, from 116 to 961.
+
+Iterative detection
+-------------------
+
+An iterative job (APRI = 1 in the descriptor) detects the same REs again with
+a-priori LLRs L_A fed back from the channel decoder, and sends extrinsic LLRs
+in place of the plain ones. The search adds a penalty A(x) to every node's
+increment, stage 1 climbs on bounds, stage 2 changes its extension and its
+threshold, and the LLR unit takes L_A back out. Every rule below reduces to the
+plain rule when every L_A is 0, and a job with APRI = 0 follows the sections
+above unchanged.
+
+A-priori values
+~~~~~~~~~~~~~~~
+
+The a-priori packet holds one signed byte for every LLR that the job would
+send, in the same order (interface chapter). A byte of -128 is taken as -127
+and counted (APRI_CLAMPED_BYTES), so a magnitude never wraps. The byte is then
+multiplied by APRI_SCALE (unsigned Q2.6) to give L_A in metric units, which are
+LLR units with 6 fraction bits like every metric:
+
+``L_A = max(byte, -127) · APRI_SCALE``
+
+The product is exact, and \|L_A\| is at most 127 · 255 = 32,385. A positive
+L_A favours bit 0, as on the LLR stream. The rotation puts the values in level
+order with the group's permutation, so level k takes the values of layer
+``perm[k]``. Interferer levels and dropped levels carry no a-priori values, and
+their L_A is 0.
+
+For example, with LLR_SCALE = 16 (1.0) the output bytes are in LLR units, and
+APRI_SCALE = 64 (1.0) reads a decoder byte of 40 as L_A = 2560, which is
+40 LLR. A host that feeds back bytes at the output's own scale uses
+APRI_SCALE ≈ 2^10 / LLR_SCALE.
+
+============== ================================ ===============================================
+Value          Format                           Meaning
+============== ================================ ===============================================
+L_A            signed, 16 bits, units 2^-6      A-priori LLR of one bit, \|L_A\| ≤ 32,385
+A_re, A_im     unsigned, 17 bits, units 2^-6    Per-axis penalty of one axis index
+A              unsigned, 18 bits, units 2^-6    Penalty of a point, A_re + A_im
+g              signed, 16 bits, units 2^-6      Agreement s·L_A of a stage-1 path bit
+\|L_D\|        unsigned Q11.6, 17 bits          A-posteriori magnitude, below 97,920
+L_E            signed, 18 bits before the clip  Extrinsic value
+============== ================================ ===============================================
+
+Penalty
+~~~~~~~
+
+A(x) is the max-log of -ln P(x) from the a-priori values, shifted so that a
+point whose bits all agree costs nothing. It is the sum of \|L_A\| over the
+bits of x's label that disagree with the sign of their L_A, that is a bit 1
+under a positive L_A or a bit 0 under a negative one. A bit with L_A = 0 never
+costs anything.
+
+The I axis carries the label bits b0, b2, b4 and b6 and the Q axis the odd
+bits, so A splits into two per-axis terms, ``A = A_re[a_re] + A_im[a_im]``. A
+level's two tables of L entries each are filled when the RE is loaded, and a
+term is at most 4 · 32,385 = 129,540. The node metric of the Node metric
+section becomes
+
+``inc = ((D · w) >> 7) + E + A`` and ``m = min(PM_parent + inc, 2^24 - 1)``
+
+and the bound of a node is its metric without A,
+``min(PM_parent + ((D · w) >> 7) + E, 2^24 - 1)``. The bound is the plain
+metric, so it is never above m.
+
+For example, take a 16-QAM level with L_A = +2560, -640, 0 and +320 on b0 to
+b3 (40, -10, 0 and 5 LLR). The point (-3, +1) has the label 1 0 1 0. Its b0
+disagrees with +2560 and its b1 with -640, b2 has no prior and b3 agrees, so
+A = 3200 (50 LLR), with A_re(-3) = 2560 and A_im(+1) = 640.
+
+Stage 1 on bounds
+~~~~~~~~~~~~~~~~~
+
+The child order stays the order of the Child order section, which follows the
+distance part only. With A > 0 a later sibling can therefore have a smaller
+metric than an earlier one, and only its bound is known not to fall along the
+order (up to the rounding of the Order and value section). Stage 1 of an
+iterative job changes in four places:
+
+1. A visit tests the node's full metric m against the radius, as before, and a
+   leaf that passes sets the radius to m.
+2. The look-ahead keeps the sibling's bound in ``SM[k]``, not its metric. It is
+   also kept at level 0, so a leaf has a kept sibling too.
+3. When the node x that ends a subtree (a leaf, or a node that fails) has
+   A(x) > 0, the climb also considers x's own level. A failing node with A = 0
+   still ends its level, because its bound equals its metric and every later
+   sibling's bound is at least as large.
+4. A kept sibling whose full metric fails still costs its visit, as a failing
+   first child does, and it ends its subtree by the same rule.
+
+In the procedure of the Stage 1 section only these lines change, with a = A(x)
+of the visited node:
+
+::
+
+  if k > 0 or the job is iterative:
+      if level k has a child x' after x in its order:
+          S[k] = x', SM[k] = bound of x', V[k] = 1
+      ...
+  if k == top and a == 0: stop
+  if the limit is reached: stop with s1_cap_hit
+  l = the lowest level at or above k (above k when a == 0)
+      with V[l] = 1 and SM[l] < radius
+
+The step is still taken only after the limit check, so ``s1_cap_hit`` keeps
+its meaning, and every issued node is a visit, so the search ends within its
+limit. The returned path is the best leaf visited by the full metric, which is
+the MAP path that stage 1 found, and d is its metric.
+
+For example, take a single QPSK level (NT = 1) with w = 10 (1280), centre
+(0.2, 1.0), which is (205, 1024), f = 2156, and L_A = -1280 on b0 (20 LLR for
+bit 1). The order around c' = (215, 1078) starts with (+1, +1) and then
+(-1, +1), at D' = 9 and 23. The first visit gives (+1, +1) the distance term
+(40 · 1280) >> 7 = 400 and A = 1280, so m = 1680, and the look-ahead keeps
+(-1, +1) with the bound (92 · 1280) >> 7 = 920. The leaf sets the radius to
+1680, and because its A is above 0 the climb looks at level 0 itself. The
+bound 920 is below the radius, so (-1, +1) is visited, passes at 920 (its b0
+agrees) and becomes the path with d = 920. Its A is 0, so the search ends. A
+plain job stops after the first visit with d = 400.
+
+With every L_A = 0, every A is 0, the bound is the metric, the own level is
+never considered and a leaf's kept sibling is never read, so the visits and
+the result are those of the plain rule.
+
+Stage 2 with a-priori values
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a bit of the stage-1 path let s be +1 when the bit is 0 and -1 when it is
+1, and let its agreement be ``g = s · L_A``, which is positive when the prior
+agrees with the path.
+
+Ranking. A candidate is ranked on its extrinsic score, which is the plain
+score plus the flip's change of A less the flipped bit's own agreement g. A
+candidate flips exactly one label bit, so A changes by exactly that bit's g and
+the two terms cancel. The extrinsic ranking is therefore the plain ranking of
+the Stage 2 section, and the ranker needs no a-priori values. It is a ranking
+on A-inclusive metrics that would go wrong, as the next example shows.
+
+For example (64-QAM, one level, w = 3 (384), f = 2064, centre (4.2, 1.0),
+which is (4301, 1024), L_A = +6400 on b2, b_1 = 4), stage 1 first visits
+(+5, +1) at 230 + 6400 = 6630, keeps (+3, +1) with the bound 410 and then
+takes it as the path with d = 410, since its b2 agrees. The flip of b2 gives
+(+5, +1), whose order distance 9 ranks it first of the six candidates (then
+b5, b1 and b4 at 87, 88 and 167). Ranked on metrics that include A it would
+come fourth, behind b5, b1 and b4 at 1166, 1178 and 2111, so any b_1 below 4
+would drop it.
+
+Threshold. A branch that starts by flipping bit q of level k is abandoned at
+its first visit with ``m >= thr(k, q)``, where
+
+``thr(k, q) = min(d + Lmax + G(k, q), 2^24 - 1)``
+
+and G(k, q) is the largest of 0, that bit's g, and the g of every bit of the
+levels below k. These are the bits that the branch can still update, so every
+branch at or above the threshold would leave only clipped extrinsic values.
+The set is fixed when the branch starts, which keeps the test at one compare
+per visit.
+
+Extension. At each level below k, the visit evaluates two points, one in each
+metric lane: the nearest point of the Stage 2 section, and the a-priori point,
+whose label takes bit 0 where L_A > 0, bit 1 where L_A < 0 and the nearest
+point's bit where L_A = 0. The branch takes the a-priori point when its full
+metric is strictly smaller, and the nearest point otherwise. Both metrics
+include A, and the pair costs one visit.
+
+For example, take two QPSK levels with w = 10 (1280) and f = 2156 at both,
+ȳ_1 = (-241, 1024), ȳ_0 = (410, 410), R̄_01 = (-614, 0) and L_A = +2560 on
+b0 of level 0 (40 LLR for bit 0). Stage 1 ends with the path (+1, +1) at both
+levels and d = 970. The root's b0 flip gives (-1, +1) at 370, and the leaf
+centre moves to (-204, 1024), which is (-0.2, 1.0). The nearest point (-1, +1)
+costs 370 + 410 + 2560 = 3340, the a-priori point (+1, +1) costs
+370 + 920 = 1290, so the branch finishes at 1290 and the root's b0 gets
+\|L_D\| = 320 (5 LLR). With the nearest point alone it would have been 2370,
+above Lmax = 2048. The threshold of that branch is 970 + 2048 + 2560 = 5578,
+because level 0's b0 agrees with its prior by 2560.
+
+A-posteriori magnitude. Finished paths lower μ as in plain mode. For a bit
+with μ touched, ``|L_D| = max(μ - d, 0)``, not clipped, with the sign s. It is
+below Lmax + 32,385 = 97,920 because finished paths stay below their
+threshold. A bit whose μ is untouched has no counter-hypothesis, and the engine
+result marks it.
+
+With every L_A = 0 every g is 0, the threshold is d + Lmax, the a-priori
+point is the nearest point, and stage 2 visits the same nodes as the plain
+rule.
+
+Extrinsic bytes
+~~~~~~~~~~~~~~~
+
+In an iterative job the engine result carries \|L_D\| (17 bits) and a flag per
+bit for a missing counter-hypothesis in place of the magnitudes of the Engine
+result section, and the LLR unit forms the extrinsic value
+
+* ``L_E = s · Lmax`` when the bit has no counter-hypothesis, and
+* ``L_E = s · |L_D| - L_A`` otherwise,
+
+clips it to [-Lmax, Lmax], and scales it as in plain mode:
+
+``mag = min((|L_E| · S + 2^9) >> 10, 127)``
+
+The byte is ``+mag`` for L_E > 0 and ``-mag`` for L_E < 0. When mag is 0, the
+byte is ``s · 1``, the sign of L_D, so a zero byte still means an erasure. A
+magnitude cut to 127 counts as an LLR saturation. An extrinsic byte can have
+the opposite sign to the path bit, because the decoder's own prior has been
+taken out. The sign rule of plain LLRs holds for L_D in every job, and every
+output byte has a magnitude from 1 to 127.
+
+In the 64-QAM example above the b2 flip finishes at 6630, so
+\|L_D\| = 6630 - 410 = 6220 and L_E = 6220 - 6400 = -180 (-2.8 LLR). At
+LLR_SCALE = 16 the byte is -((180 · 16 + 512) >> 10) = -3, against a path bit
+of 0. An L_E of -20 at the same scale rounds to 0 and leaves as +1, the sign
+of L_D.
+
+With every L_A = 0, L_E is s · \|L_D\| with \|L_D\| below Lmax, or s · Lmax
+for a missing counter-hypothesis, which are the plain values. A counter path
+below d gives L_E = 0 and the byte s · 1, as a plain job does after a cap hit.
+
+Interference mode and budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Interference mode combines with APRI. The desired levels carry a-priori
+values in every run (extended, resume, re-run and decided), a resume
+re-evaluates its path with A, and interferer and dropped levels have A = 0.
+Every issued node is a visit whatever lane evaluated it, so no RE exceeds
+T1 + T2, and the runs and budgets of the Runs and budget section are
+unchanged.

@@ -665,6 +665,131 @@ void test_examples() {
   check(checked > 5000, "strong priors: enough bits compared");
 }
 
+// Interference task with desired levels below and interferers above, as the dispatcher fills it
+Task interference_task(std::mt19937& rng, int nt, int ns) {
+  const int sets[] = {0x3, 0x5, 0x6, 0x7, 0x9, 0xA, 0xC, 0xF, 0xE, 0xB};
+  Task t = random_task(rng, nt, 2, 3000);
+  t.ns = ns;
+  for (int k = 0; k < nt; k++) {
+    if (k < ns) {
+      t.alphabet[k] = 1 << t.level_mod[k];
+    } else {
+      int cand = sets[rng() % 10];
+      t.level_mod[k] = cand & 8 ? 3 : cand & 4 ? 2 : 1;
+      t.alphabet[k] = cand;
+      t.level_interferer[k] = true;
+      t.level_index[k] = k - ns;
+      t.drop[k] = rng() % 6 == 0;
+    }
+    t.factor[k] = consistent_factor(t.level_mod[k], t.weight[k]);
+  }
+  budget(t, rng);
+  int t2 = 0;
+  for (int i = nt - ns + 1; i <= nt; i++) t2 += t.b[i - 1] * (nt + 1 - i);
+  t.t1 = std::max(t.t1, 2 * nt);
+  t.cap = t.t1 + t2;
+  return t;
+}
+
+bool same_run(const EngineOut& a, const EngineOut& b, int scale) {
+  bool same = a.parked == b.parked && a.park.visits == b.park.visits && a.park.s1_cap_hit == b.park.s1_cap_hit &&
+              a.result.visits == b.result.visits && a.result.s1_cap_hit == b.result.s1_cap_hit &&
+              a.result.s2_cap_hit == b.result.s2_cap_hit && a.result.prunes == b.result.prunes &&
+              a.result.counter_beat_ml == b.result.counter_beat_ml;
+  for (int i = 0; i < kNiMax; i++)
+    same &= a.park.vote[i].valid == b.park.vote[i].valid && a.park.vote[i].mod == b.park.vote[i].mod;
+  LlrOut la = llr(a.result, scale);
+  LlrOut lb = llr(b.result, scale);
+  for (int k = 0; k < kMaxLayers; k++) {
+    same &= a.park.path_re[k] == b.park.path_re[k] && a.park.path_im[k] == b.park.path_im[k];
+    same &= a.result.label[k] == b.result.label[k];
+    for (int q = 0; q < kBitsMax; q++) same &= la.llr[k][q] == lb.llr[k][q];
+  }
+  return same;
+}
+
+// Interference runs: zero priors give the plain runs, interferer levels ignore any value,
+// and the budgets hold with priors on the desired levels
+void test_interference_priors(std::mt19937& rng) {
+  int runs = 0;
+  for (int n = 0; n < 6000; n++) {
+    int nt = 2 + int(rng() % 3);
+    int ns = nt - 1 - int(rng() % std::min(2, nt - 1));
+    Task plain = interference_task(rng, nt, ns);
+    int scale = 1 + int(rng() % 255);
+    std::string id = "interference priors case " + std::to_string(n);
+
+    // Extended run, then a resume or a re-run on a random decision, then a later decided RE
+    Task extended = plain;
+    extended.run = kRunExtended;
+    extended.s1_limit = run_s1_limit(kKindExtended, plain.t1, plain.cap, nt, ns, 0);
+    EngineOut park = run_engine(extended);
+    Task second = plain;
+    bool agrees = rng() % 2 == 0;
+    for (int k = ns; k < nt; k++) {
+      int mod = park.park.vote[k - ns].valid ? park.park.vote[k - ns].mod : plain.level_mod[k];
+      if (!agrees) {
+        do mod = int(rng() % 4);
+        while (!((plain.alphabet[k] >> mod) & 1));
+      }
+      second.alphabet[k] = 1 << mod;
+    }
+    for (int k = 0; k < nt; k++) {
+      second.path_re[k] = park.park.path_re[k];
+      second.path_im[k] = park.park.path_im[k];
+    }
+    second.visits_start = park.park.visits;
+    second.resume_s1_cap_hit = park.park.s1_cap_hit;
+    bool resume = agrees;
+    for (int i = 0; i < nt - ns; i++)
+      if (park.park.vote[i].valid && second.alphabet[ns + i] != 1 << park.park.vote[i].mod) resume = false;
+    second.run = resume ? kRunResume : kRunDecided;
+    second.s1_limit = resume ? 0 : run_s1_limit(kKindRerun, plain.t1, plain.cap, nt, ns, second.visits_start);
+    Task later = second;
+    later.run = kRunDecided;
+    later.visits_start = 0;
+    later.s1_limit = plain.t1;
+
+    for (const Task* base : {&extended, &second, &later}) {
+      Task zero = *base;
+      int bytes[kMaxLayers][kBitsMax] = {};
+      int perm[kMaxLayers] = {0, 1, 2, 3};
+      apri_load(zero, perm, bytes, 64);
+      Task noisy = zero;
+      for (int k = ns; k < kMaxLayers; k++)
+        for (int q = 0; q < kBitsMax; q++) noisy.apri_llr[k][q] = int(rng() % 64771) - 32385;
+      EngineOut want = run_engine(*base);
+      check(same_run(want, run_engine(zero), scale), id + ": zero priors differ from the plain run");
+      check(same_run(want, run_engine(noisy), scale), id + ": values at interferer levels change the run");
+
+      Task prior = zero;
+      random_priors(prior, rng);
+      for (int k = ns; k < kMaxLayers; k++)
+        for (int q = 0; q < kBitsMax; q++) prior.apri_llr[k][q] = 0;
+      SearchTrace tr;
+      EngineOut got = run_engine(prior, &tr);
+      runs++;
+      int visits = got.parked ? got.park.visits : got.result.visits;
+      check(visits <= plain.cap, id + ": visits above the cap");
+      if (base == &extended) check(visits <= extended.s1_limit, id + ": extended run above its S1");
+      if (base == &second && resume) {
+        int levels = 0;
+        for (int k = 0; k < nt; k++) levels += plain.drop[k] ? 0 : 1;
+        check(tr.s1_visits == levels, id + ": resume visits");
+      }
+      if (!got.parked) {
+        LlrOut out = llr(got.result, scale);
+        for (int k = 0; k < kMaxLayers; k++)
+          for (int q = 0; q < kBitsMax; q++) {
+            bool desired = k < ns && q < mod_bits(plain.level_mod[k]);
+            check(desired ? out.llr[k][q] != 0 : out.llr[k][q] == 0, id + ": byte of level " + std::to_string(k));
+          }
+      }
+    }
+  }
+  std::printf("interference with priors: %d runs\n", runs);
+}
+
 void test_descriptor() {
   uint32_t desc[16] = {};
   desc[0] = 7 | (1u << 16);
@@ -705,4 +830,5 @@ void test_apri(std::mt19937& rng) {
   test_zero_priors(rng);
   test_against_reference(rng);
   test_map(rng);
+  test_interference_priors(rng);
 }

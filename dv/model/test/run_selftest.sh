@@ -23,6 +23,12 @@ g++ -std=c++17 -O2 -Wall -Wextra -Werror -o "$build/ber_case" dv/model/test/ber_
   dv/model/dsd_model_search.cpp dv/model/dsd_model_apri.cpp dv/model/dsd_model_qr.cpp dv/model/dsd_model_rotate.cpp \
   dv/model/dsd_model_job.cpp dv/model/dsd_model_health.cpp
 
+# Extrinsic bytes of a case folder with a-priori bytes, run by dv/gen/apri_float.py
+g++ -std=c++17 -O2 -Wall -Wextra -Werror -o "$build/apri_case" dv/model/test/apri_case.cpp \
+  dv/model/dsd_model_constellation.cpp dv/model/dsd_model_records.cpp \
+  dv/model/dsd_model_search.cpp dv/model/dsd_model_apri.cpp dv/model/dsd_model_qr.cpp dv/model/dsd_model_rotate.cpp \
+  dv/model/dsd_model_job.cpp dv/model/dsd_model_health.cpp
+
 status=0
 "$build/test_model" "$@" > "$build/selftest.log" || status=$?
 grep -v '^TEST PASSED$' "$build/selftest.log" || true

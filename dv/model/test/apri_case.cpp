@@ -1,0 +1,155 @@
+// Extrinsic bytes and stage-1 decisions of a case folder with a-priori bytes, through the unit functions
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <string>
+#include <vector>
+
+#include "../dsd_model.h"
+
+using namespace dsd;
+
+namespace {
+
+struct Beat {
+  uint32_t w[4] = {};
+};
+
+std::vector<Beat> read_hex(const std::string& path) {
+  std::ifstream in(path);
+  if (!in) {
+    std::fprintf(stderr, "cannot read %s\n", path.c_str());
+    std::exit(2);
+  }
+  std::vector<Beat> beats;
+  std::string line;
+  while (std::getline(in, line)) {
+    if (line.empty()) continue;
+    Beat b;
+    size_t digits = line.size();
+    for (int word = 0; word < 4 && digits > size_t(8 * word); word++) {
+      size_t end = digits - size_t(8 * word);
+      size_t start = end >= 8 ? end - 8 : 0;
+      b.w[word] = uint32_t(std::stoul(line.substr(start, end - start), nullptr, 16));
+    }
+    beats.push_back(b);
+  }
+  return beats;
+}
+
+Cplx half_words(uint32_t word) {
+  Cplx c;
+  c.re = int16_t(word & 0xFFFF);
+  c.im = int16_t(word >> 16);
+  return c;
+}
+
+int byte_of(const Beat& b, int n) { return int((b.w[n / 4] >> (8 * (n % 4))) & 0xFF); }
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc != 4) {
+    std::fprintf(stderr,
+                 "usage: apri_case CASE_DIR APRI_HEX OUT_HEX\n"
+                 "  APRI_HEX holds one line per RE: its a-priori bytes in LLR-stream order, byte 0 lowest;\n"
+                 "  the descriptor's APRI_SCALE applies. OUT_HEX gets per RE the output bytes and then\n"
+                 "  the stage-1 labels (layer l in bits 8l and up), one line each.\n");
+    return 2;
+  }
+  std::string dir = argv[1];
+  std::vector<Beat> desc_words = read_hex(dir + "/desc.hex");
+  std::vector<Beat> chan = read_hex(dir + "/chan.hex");
+  std::vector<Beat> rx = read_hex(dir + "/rx.hex");
+  std::vector<Beat> apri = read_hex(argv[2]);
+  if (desc_words.size() != 16) return 2;
+  uint32_t desc[16];
+  for (int w = 0; w < 16; w++) desc[w] = desc_words[size_t(w)].w[0];
+  JobCfg cfg = decode_descriptor(desc);
+  const int res = cfg.sym_count * cfg.prb_count * kGroupsPerPrb * kGroupRes;
+  if (cfg.reject || cfg.ni != 0 || !cfg.apri || int(rx.size()) < res || int(apri.size()) < res ||
+      int(chan.size()) < cfg.sym_count * cfg.prb_count * kBeatsPerPrb) {
+    std::fprintf(stderr, "case %s is not a complete plain-mode iterative job\n", dir.c_str());
+    return 2;
+  }
+  int per_re = 0;
+  for (int l = 0; l < cfg.nt; l++) per_re += mod_bits(cfg.mod[l]);
+  if (per_re > 16) {
+    std::fprintf(stderr, "more than 16 LLRs per RE do not fit one line of %s\n", argv[2]);
+    return 2;
+  }
+  std::FILE* out = std::fopen(argv[3], "w");
+  if (!out) return 2;
+
+  Task task;
+  task.nt = cfg.nt;
+  task.t1 = cfg.t1;
+  for (int i = 0; i < kMaxLayers; i++) task.b[i] = cfg.b[i];
+  task.cap = cfg.cap;
+  task.lmax = cfg.lmax;
+  long visits = 0;
+  long cap_hits = 0;
+  long clamped = 0;
+  long erased = 0;
+  int e = 0;
+  for (int unit = 0; unit < cfg.sym_count * cfg.prb_count; unit++) {
+    const Beat& header = chan[size_t(unit * kBeatsPerPrb)];
+    for (int g = 0; g < kGroupsPerPrb; g++) {
+      Group group;
+      group.sigma2 = header.w[0];
+      if (group.sigma2 == 0) group.erase |= 1 << kEraseSigma0;
+      if (header.w[1] & 1u) group.erase |= 1 << kEraseSaturated;
+      for (int r = 0; r < kNumRx; r++)
+        for (int l = 0; l < cfg.nt; l++)
+          group.h[r][l] = half_words(chan[size_t(unit * kBeatsPerPrb + 1 + 4 * g + r)].w[l]);
+      QrOut qr_out = qr(group, cfg, 0x10);
+      for (int i = 0; i < kGroupRes; i++, e++) {
+        Rx sample;
+        for (int r = 0; r < kNumRx; r++) sample.y[r] = half_words(rx[size_t(e)].w[r]);
+        bool saturated = false;
+        rotate(qr_out, sample, cfg.nt, task.ybar, saturated);
+        std::string line;
+        int labels = 0;
+        int count = 0;
+        for (int l = 0; l < cfg.nt; l++) count += mod_bits(cfg.mod[l]);
+        std::vector<int> bytes(size_t(count), 0);
+        if (qr_out.erase == 0 && !saturated) {
+          for (int k = 0; k < kMaxLayers; k++) {
+            task.level_mod[k] = k < cfg.nt ? cfg.mod[qr_out.perm[k]] : 0;
+            task.weight[k] = qr_out.weight[k];
+            task.factor[k] = qr_out.factor[k];
+          }
+          for (int n = 0; n < kNumRbar; n++) task.rbar[n] = qr_out.rbar[n];
+          int layer_bytes[kMaxLayers][kBitsMax] = {};
+          int pos = 0;
+          for (int l = 0; l < cfg.nt; l++)
+            for (int q = 0; q < mod_bits(cfg.mod[l]); q++, pos++) layer_bytes[l][q] = byte_of(apri[size_t(e)], pos);
+          clamped += apri_load(task, qr_out.perm, layer_bytes, cfg.apri_scale);
+          Result result = engine(task);
+          LlrOut llr_out = llr(result, cfg.llr_scale);
+          visits += result.visits;
+          cap_hits += result.s1_cap_hit;
+          pos = 0;
+          for (int l = 0; l < cfg.nt; l++) {
+            int k = 0;
+            while (qr_out.perm[k] != l) k++;
+            labels |= result.label[k] << (8 * l);
+            for (int q = 0; q < mod_bits(cfg.mod[l]); q++, pos++) bytes[size_t(pos)] = llr_out.llr[k][q];
+          }
+        } else {
+          erased++;
+        }
+        for (int n = count - 1; n >= 0; n--) {
+          char hex[3];
+          std::snprintf(hex, sizeof hex, "%02x", bytes[size_t(n)] & 0xFF);
+          line += hex;
+        }
+        std::fprintf(out, "%s %08x\n", line.c_str(), unsigned(labels));
+      }
+    }
+  }
+  std::fclose(out);
+  std::printf("%s: %d REs, %ld erased, mean visits %.2f, %ld stage-1 cap hits, %ld bytes of -128\n", dir.c_str(),
+              res, erased, double(visits) / double(res - erased > 0 ? res - erased : 1), cap_hits, clamped);
+  return 0;
+}

@@ -695,7 +695,7 @@ L_E            signed, 18 bits before the clip  Extrinsic value
 Penalty
 ~~~~~~~
 
-A(x) is the max-log of -ln P(x) from the a-priori values, shifted so that a
+A(x) is the max-log form of -ln P(x) under the a-priori values, shifted so that a
 point whose bits all agree costs nothing. It is the sum of \|L_A\| over the
 bits of x's label that disagree with the sign of their L_A, that is a bit 1
 under a positive L_A or a bit 0 under a negative one. A bit with L_A = 0 never
@@ -738,8 +738,8 @@ iterative job changes in four places:
 4. A kept sibling whose full metric fails still costs its visit, as a failing
    first child does, and it ends its subtree by the same rule.
 
-In the procedure of the Stage 1 section only these lines change, with a = A(x)
-of the visited node:
+In the procedure of the Stage 1 section, m is the metric with A, a = A(x) of
+the visited node, and only these lines change:
 
 ::
 
@@ -826,8 +826,8 @@ because level 0's b0 agrees with its prior by 2560.
 
 A-posteriori magnitude. Finished paths lower μ as in plain mode. For a bit
 with μ touched, ``|L_D| = max(μ - d, 0)``, not clipped, with the sign s. It is
-below Lmax + 32,385 = 97,920 because finished paths stay below their
-threshold. A bit whose μ is untouched has no counter-hypothesis, and the engine
+below Lmax + 32,385 (97,920 at the largest Lmax) because finished paths stay
+below their threshold. A bit whose μ is untouched has no counter-hypothesis, and the engine
 result marks it.
 
 With every L_A = 0 every g is 0, the threshold is d + Lmax, the a-priori

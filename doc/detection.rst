@@ -861,6 +861,10 @@ LLR_SCALE = 16 the byte is -((180 · 16 + 512) >> 10) = -3, against a path bit
 of 0. An L_E of -20 at the same scale rounds to 0 and leaves as +1, the sign
 of L_D.
 
+Note that after a stage-1 cap hit a counter path can lie below d. Its bits
+then get L_D = 0 and L_E = -L_A, so the byte repeats the prior with the
+opposite sign, not a small value.
+
 With every L_A = 0, L_E is s · \|L_D\| with \|L_D\| below Lmax, or s · Lmax
 for a missing counter-hypothesis, which are the plain values. A counter path
 below d gives L_E = 0 and the byte s · 1, as a plain job does after a cap hit.

@@ -55,6 +55,18 @@ def mutual_information(llr, bits):
     return 1.0 - float(np.mean(np.logaddexp(0.0, -x * llr))) / np.log(2.0)
 
 
+def empirical_information(values, bits):
+    """Mutual information between a bit and a discrete value (an output byte), from
+    their joint histogram, which needs no consistency of the values."""
+    keys, index = np.unique(np.asarray(values).reshape(-1), return_inverse=True)
+    joint = np.zeros((keys.size, 2))
+    np.add.at(joint, (index, np.asarray(bits).reshape(-1).astype(np.int64)), 1.0)
+    joint /= joint.sum()
+    outer = joint.sum(axis=1, keepdims=True) @ joint.sum(axis=0, keepdims=True)
+    nonzero = joint > 0
+    return float(np.sum(joint[nonzero] * np.log2(joint[nonzero] / outer[nonzero])))
+
+
 def bit_matrix(case):
     """Sent bits per RE in LLR-stream order: layer 0 b0 first."""
     q = dsd_cases.bits_per_symbol(case.mod)
@@ -222,8 +234,9 @@ def main():
     if not np.allclose(fast, slow, atol=1e-6 * (1.0 + np.abs(slow))):
         raise SystemExit("vectorised max-log MAP differs from the direct search")
 
-    print("I_A   I_A of bytes  BER of L_A  post BER model  post BER float  I_E model  I_E float  "
-          "I_E float bytes")
+    print("I_E is the time-average estimate, and (h) the joint-histogram estimate over the byte values")
+    print("I_A   I_A of bytes  BER of L_A  post BER model  post BER float  I_E model (h)     I_E float  "
+          "I_E float bytes (h)")
     for n, info in enumerate(INFO_POINTS):
         rng = np.random.default_rng(APRI_SEED + n)
         apri_bytes = to_bytes(draw_priors(rng, bits, info), args.apri_scale)
@@ -247,8 +260,9 @@ def main():
         print(f"{info:.1f}   {mutual_information(prior, bits):.4f}        "
               f"{np.mean((prior < 0) != bits.astype(bool)):.5f}     "
               f"{np.mean(model_post != bits):.5f}         {np.mean(float_post != bits):.5f}         "
-              f"{mutual_information(model_e, bits):.4f}     {mutual_information(llr_e, bits):.4f}     "
-              f"{mutual_information(float_bytes, bits):.4f}   (model: mean visits {cap_hits})", flush=True)
+              f"{mutual_information(model_e, bits):.4f} ({empirical_information(model_bytes, bits):.4f})   "
+              f"{mutual_information(llr_e, bits):.4f}     {mutual_information(float_bytes, bits):.4f} "
+              f"({empirical_information(float_bytes, bits):.4f})   (model: mean visits {cap_hits})", flush=True)
     return 0
 
 

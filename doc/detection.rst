@@ -827,8 +827,8 @@ because level 0's b0 agrees with its prior by 2560.
 A-posteriori magnitude. Finished paths lower μ as in plain mode. For a bit
 with μ touched, ``|L_D| = max(μ - d, 0)``, not clipped, with the sign s. It is
 below Lmax + 32,385 (97,920 at the largest Lmax) because finished paths stay
-below their threshold. A bit whose μ is untouched has no counter-hypothesis, and the engine
-result marks it.
+below their threshold. A bit whose μ is untouched has no counter-hypothesis,
+and the engine result marks it.
 
 With every L_A = 0 every g is 0, the threshold is d + Lmax, the a-priori
 point is the nearest point, and stage 2 visits the same nodes as the plain
@@ -861,9 +861,10 @@ LLR_SCALE = 16 the byte is -((180 · 16 + 512) >> 10) = -3, against a path bit
 of 0. An L_E of -20 at the same scale rounds to 0 and leaves as +1, the sign
 of L_D.
 
-Note that after a stage-1 cap hit a counter path can lie below d. Its bits
-then get L_D = 0 and L_E = -L_A, so the byte repeats the prior with the
-opposite sign, not a small value.
+Note that after a stage-1 cap hit, or where order and value disagree (Order
+and value), a counter path can lie below d. Its bits then get L_D = 0 and
+L_E = -L_A clipped, so the byte repeats the prior with the opposite sign, not
+a small value.
 
 With every L_A = 0, L_E is s · \|L_D\| with \|L_D\| below Lmax, or s · Lmax
 for a missing counter-hypothesis, which are the plain values. A counter path

@@ -153,19 +153,22 @@ module dsd_classifier_walk
 
   always_ff @(posedge clk) begin
     if (pick_take) begin
-      group_q           <= pick_group;
-      slot_q            <= pick_slot;
-      tag_q             <= pick_first;
-      left_q            <= pick_size;
-      decision_q        <= pick_decision;
-      parked_group_q    <= pick_parked;
-      walk_generation_q <= pick_generation;
-    end else if (advance) begin
-      tag_q  <= tag_q + 1'b1;
-      left_q <= left_q - 1'b1;
-      if (tag_q == TAG_W'(ROB_DEPTH - 1)) begin
-        walk_generation_q <= ~walk_generation_q;
-      end
+      group_q        <= pick_group;
+      slot_q         <= pick_slot;
+      decision_q     <= pick_decision;
+      parked_group_q <= pick_parked;
+    end
+  end
+
+  // A pick and a step never meet, and each register takes one write with a select, so
+  // that synthesis puts no x between two exclusive writes
+  always_ff @(posedge clk) begin
+    if (pick_take || advance) begin
+      tag_q  <= pick_take ? pick_first : tag_q + 1'b1;
+      left_q <= pick_take ? pick_size : left_q - 1'b1;
+    end
+    if (pick_take || (advance && tag_q == TAG_W'(ROB_DEPTH - 1))) begin
+      walk_generation_q <= pick_take ? pick_generation : ~walk_generation_q;
     end
   end
 

@@ -103,6 +103,18 @@ package dsd_qr_pkg;
     return rbar_index(a, b);
   endfunction
 
+  // Element (a, b) of the stored triangle, picked by comparing the pair's index with each
+  // constant one, so that no index reaches past the array whatever a and b hold
+  function automatic gcplx_t pair_read(input gcplx_t [NUM_PAIRS-1:0] off, input logic [1:0] a,
+                                       input logic [1:0] b);
+    gcplx_t element;
+    element = off[NUM_PAIRS-1];
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (pair_index(a, b) == p) element = off[p];
+    end
+    return element;
+  endfunction
+
   function automatic logic [6:0] bit_length64(input logic [63:0] x);
     logic [6:0] len;
     len = '0;
@@ -151,10 +163,10 @@ package dsd_qr_pkg;
                                           input logic [1:0] b);
     gcplx_t element;
     if (a < b) begin
-      element = off[pair_index(a, b)];
+      element = pair_read(off, a, b);
     end else begin
-      element.re = off[pair_index(b, a)].re;
-      element.im = -off[pair_index(b, a)].im;
+      element = pair_read(off, b, a);
+      element.im = -element.im;
     end
     return element;
   endfunction
@@ -222,9 +234,13 @@ package dsd_qr_pkg;
     end
     moved = st;
     for (int a = 0; a < MAX_LAYERS; a++) begin
-      moved.g_diag[a] = st.g_diag[source[a]];
-      moved.vhat[a]   = st.vhat[source[a]];
-      moved.orig[a]   = st.orig[source[a]];
+      for (int s = 0; s < MAX_LAYERS; s++) begin
+        if (source[a] == 2'(s)) begin
+          moved.g_diag[a] = st.g_diag[s];
+          moved.vhat[a]   = st.vhat[s];
+          moved.orig[a]   = st.orig[s];
+        end
+      end
       for (int b = a + 1; b < MAX_LAYERS; b++) begin
         moved.g_off[pair_index(2'(a), 2'(b))] = gram_element(st.g_off, source[a], source[b]);
       end

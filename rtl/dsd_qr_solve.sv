@@ -55,6 +55,8 @@ module dsd_qr_solve
   logic          [MAX_LAYERS-1:0]      column_clip;
   cplx16_t                             coef;
   ecplx_t                              operand;
+  cplx16_t                             coef_next;
+  ecplx_t                              operand_next;
 
   logic                                item_valid_p1;
   logic          [           1:0]      item_antenna_p1;
@@ -169,10 +171,22 @@ module dsd_qr_solve
     end
   end
 
+  // The row is compared with each constant one, which keeps every read inside the arrays
+  always_comb begin
+    operand_next = st_q.subst[0][item_antenna_next];
+    coef_next = column_rbar[0];
+    for (int j = 1; j < MAX_LAYERS; j++) begin
+      if (item_row_next == 2'(j)) begin
+        operand_next = st_q.subst[j][item_antenna_next];
+        coef_next = column_rbar[j];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (step_en) begin
-      operand <= st_q.subst[item_row_next][item_antenna_next];
-      coef <= column_rbar[item_row_next];
+      operand <= operand_next;
+      coef <= coef_next;
     end
   end
 

@@ -270,9 +270,9 @@ module dsd_qr_update
       gcplx_t pivot_row;
       gram_t  old_value;
       old_value = '0;
-      if (op_next[u].kind == OP_SCHUR) pivot_row = st_q.g_off[pair_index(2'd0, op_next[u].row)];
+      if (op_next[u].kind == OP_SCHUR) pivot_row = pair_read(st_q.g_off, 2'd0, op_next[u].row);
       else if (op_next[u].col == 2'd0) pivot_row = st_q.g_off[pair_index(2'd0, 2'd1)];
-      else pivot_row = st_q.g_off[pair_index(2'd0, op_next[u].col)];
+      else pivot_row = pair_read(st_q.g_off, 2'd0, op_next[u].col);
       case (op_next[u].kind)
         OP_ROW: begin
           a_next[u] = op_next[u].imag ? pivot_row.im : pivot_row.re;
@@ -286,9 +286,9 @@ module dsd_qr_update
           if (op_next[u].row == op_next[u].col) begin
             old_value = st_q.g_diag[op_next[u].row];
           end else if (op_next[u].imag) begin
-            old_value = st_q.g_off[pair_index(op_next[u].row, op_next[u].col)].im;
+            old_value = pair_read(st_q.g_off, op_next[u].row, op_next[u].col).im;
           end else begin
-            old_value = st_q.g_off[pair_index(op_next[u].row, op_next[u].col)].re;
+            old_value = pair_read(st_q.g_off, op_next[u].row, op_next[u].col).re;
           end
           addend_next[u] = dot_result_t'($signed({old_value, 16'h7FFF}));
           negate_ab_next[u] = 1'b1;
@@ -469,7 +469,6 @@ module dsd_qr_update
           OP_ILL: begin
             if (in_use && ill_hit[u] && interferer_level) begin
               st_q.drop[LEVEL] <= 1'b1;
-              if (LEVEL < MAX_LAYERS - 1) st_q.ubar[UBAR_LEVEL] <= '0;
             end else if (in_use) begin
               if (ill_hit[u]) st_q.ill_flag <= 1'b1;
               if (row_clip_seen || st_q.level_flag) st_q.num_flag <= 1'b1;
@@ -483,6 +482,13 @@ module dsd_qr_update
           end
           default: ;
         endcase
+
+        // The clear of a dropped level's row stands apart from the row writes, because
+        // synthesis would otherwise merge the two exclusive writes over an x
+        if (LEVEL < MAX_LAYERS - 1 && op_p3[u].kind == OP_ILL && in_use && ill_hit[u] &&
+            interferer_level) begin
+          st_q.ubar[UBAR_LEVEL] <= '0;
+        end
       end
 
       // Filter row: scale by the reciprocal in two halves of it and sum them a cycle later,

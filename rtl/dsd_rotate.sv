@@ -315,19 +315,25 @@ module dsd_rotate
     end
   end
 
+  // One write with a select rather than two exclusive ones, between which synthesis would
+  // put an x
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_start_q  <= 1'b1;
+      track_start_q <= 1'b1;
+    end else if (jp_flush || group_end) begin
+      track_start_q <= jp_flush || group_last_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       track_group_q  <= '0;
       track_next_q   <= '0;
       track_symbol_q <= '0;
       track_end_q    <= '0;
       track_count_q  <= '0;
       track_size_q   <= '0;
-    end else if (jp_flush) begin
-      track_start_q <= 1'b1;
-    end else if (group_end) begin
-      track_start_q <= group_last_q;
+    end else if (group_end && !jp_flush) begin
       if (group_opens) begin
         track_group_q  <= track_next_q;
         track_next_q   <= track_next_q + 1'b1;

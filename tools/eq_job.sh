@@ -3,12 +3,10 @@
 set -e
 folder=$1
 
-# An x of the reference (a read past an array's end, say) may take any value
-# in the netlist, so such a reference is compared under dont_care.
-golden_x=free
-if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$folder/in/ref.found"; then
-  golden_x=dont_care
-fi
+# An x of the reference has to be matched whatever it holds (golden_x: free),
+# so every unit is compared strictly. The findings' x lines are copied beside
+# the job, because a reachable x there can make the check fail.
+grep -E '^(x|z|undriven|full_case|parallel_case) ' "$folder/in/ref.found" > "$folder/x_findings.txt" || true
 
 # The engine's parts have no clock
 clock="clock: ['clk']"
@@ -29,7 +27,7 @@ verilog_design1_top: '$UNIT'
 verilog_design2_top: '$UNIT'
 liberty_files: [$libs]
 mode: replace
-golden_x: $golden_x
+golden_x: free
 coarse_cells: true
 $clock
 hints: ['in/stages']

@@ -94,6 +94,11 @@ def check_unit(build, unit):
         drc = max(drc, router_drc)
     verdict, eq_status, eq_seconds = read_status(folder / "eq" / "status", EQUIVALENCE)
     wall += int(eq_seconds or 0)
+    # Values that the RTL leaves open; the job compares them strictly either way
+    x_path = folder / "eq" / "x_findings.txt"
+    if not x_path.is_file():
+        raise Fault(f"missing {x_path}")
+    open_values = len([line for line in x_path.read_text().splitlines() if line.strip()])
 
     for corner in CORNERS:
         for check in CHECKS:
@@ -113,7 +118,8 @@ def check_unit(build, unit):
     )
     line = (
         f"{unit:22s} cells {figures['cells']:6d}  {slacks} ps  DRC {drc}  "
-        f"unrouted {figures['unrouted']}  equivalence {verdict}  wall {wall} s"
+        f"unrouted {figures['unrouted']}  equivalence {verdict}  x findings {open_values}  "
+        f"wall {wall} s"
     )
     return line, faults
 

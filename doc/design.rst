@@ -376,6 +376,21 @@ classifier compares the votes (V_i(l) + VBIAS < V_i(m) for at most three m per
 interferer, 9-bit sums), registers the decision, sends the decision record to
 the dispatcher and sets the group's walk bit.
 
+One group is decided per cycle, and when several are complete the oldest goes
+first. We find it as the walker does. Numbers are opened in turn, so the
+numbers above the newest open one are older than those at or below it, and
+within each of these two runs the lower number is older. For example, with
+groups 14, 15 and 0 opened in that order, where 14 and 0 complete in the same
+cycle and 15 one cycle later, the decisions come out as 14, 15 and 0. Several
+groups can be complete at once, because a park record and an abstention can
+complete two groups in the same cycle. A complete group then waits at most one
+cycle for each older group.
+
+The order changes no result. A decision depends only on its own window's
+votes and the job's settings (detection chapter, "Groups and windows"), every
+run depends only on its RE and its group's decision, and the reorder buffer
+releases results in tag order.
+
 Walker. The walker serves one group with its walk bit set at a time, the
 oldest first, and visits the tags of its window, first to first + W - 1, one
 per cycle. For a tag with its parked bit set it reads the park table, clears

@@ -3,9 +3,10 @@
 // Engines park the results of their extended runs here, one record per cycle
 // through a round-robin arbiter, and the dispatcher reports every group's open
 // and its abstaining window REs. We count each group's votes in a 16-entry
-// table in flops and decide once the whole window has reported. The walker
-// (dsd_classifier_walk) then reads the group's parked records back and queues
-// each one for the dispatcher as a resume or a re-run.
+// table in flops and decide once the whole window has reported, the oldest
+// complete group first. The walker (dsd_classifier_walk) then reads the
+// group's parked records back and queues each one for the dispatcher as a
+// resume or a re-run.
 module dsd_classifier
   import dsd_pkg::*;
 #(
@@ -76,6 +77,8 @@ module dsd_classifier
 
   // Decision
   logic          [     GROUPS-1:0]               decide_ready;
+  logic          [     GROUPS-1:0]               decide_older;
+  logic          [     GROUPS-1:0]               decide_candidates;
   logic          [     GROUPS-1:0]               decide_pick;
   logic          [     GROUPS-1:0]               decide_hit;
   logic                                          decide_valid_p1;
@@ -308,7 +311,7 @@ module dsd_classifier
     end
   end
 
-  // Decision, stage 1: pick one complete group
+  // Decision, stage 1: pick the oldest complete group
   // The group in stage 2 still reads as undecided for one cycle, so it is
   // left out of the pick.
   always_comb begin
@@ -319,7 +322,11 @@ module dsd_classifier
     end
   end
 
-  assign decide_pick = decide_ready & (~decide_ready + 1'b1);
+  // Oldest complete group first, in the walker's order: numbers are opened in
+  // turn, so those above the newest number are older than those at or below it
+  assign decide_older = decide_ready & ~((GROUPS'(2) << newest_group_q) - 1'b1);
+  assign decide_candidates = (decide_older != '0) ? decide_older : decide_ready;
+  assign decide_pick = decide_candidates & (~decide_candidates + 1'b1);
 
   always_comb begin
     decide_pick_group = '0;

@@ -54,6 +54,8 @@ module dsd_classifier_checker
   logic  [  ROB_DEPTH-1:0]               shadow_generation_q;
   logic  [CLS_GROUP_W-1:0]               shadow_tag_group_q  [ROB_DEPTH];
 
+  logic  [     GROUPS-1:0][  GROUPS-1:0] opened_before_q;
+  logic                                  older_waiting;
   logic  [  ROB_DEPTH-1:0]               window_mask;
   logic  [      TAG_W-1:0]               park_offset;
   logic                                  rerun_parked;
@@ -223,6 +225,40 @@ module dsd_classifier_checker
   else $error("dsd_classifier: abstention for a group that is not collecting votes");
 
   // Decision
+  // Open order, independent of the group numbers: row a, column b is set
+  // when a was in use as b opened
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opened_before_q <= '0;
+    end else if (intake_take && disp_cls_intake.open) begin
+      for (int group = 0; group < GROUPS; group++) begin
+        opened_before_q[group][disp_cls_intake.cls_group] <=
+            shadow_valid_q[group] && CLS_GROUP_W'(group) != disp_cls_intake.cls_group;
+        opened_before_q[disp_cls_intake.cls_group][group] <= 1'b0;
+      end
+    end
+  end
+
+  // An older group that has been complete at least as long as the decided one
+  // must have been decided before it
+  always_comb begin
+    older_waiting = 1'b0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (opened_before_q[group][cls_disp_decision.cls_group] && shadow_valid_q[group] &&
+          !shadow_decided_q[group] &&
+          shadow_count_q[group] == (VOTE_N_W + 1)'(shadow_size_q[group]) &&
+          decide_wait_q[group] >= decide_wait_q[cls_disp_decision.cls_group]) begin
+        older_waiting = 1'b1;
+      end
+    end
+  end
+
+  assert_oldest_decided_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cls_disp_decision_valid && !jp_flush |-> !older_waiting)
+  else $error("dsd_classifier: group %0d decided before an older complete group",
+              $sampled(cls_disp_decision.cls_group));
+
   assert_decision_when_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       cls_disp_decision_valid |-> shadow_valid_q[cls_disp_decision.cls_group] &&

@@ -133,6 +133,7 @@ module tb_classifier;
   int            voteless_decisions;
   int            decisions_by_ni     [    NI_MAX + 1];
   int            tags_full_cycles;
+  int            oldest_first_runs;
 
   initial begin
     clk = 1'b0;
@@ -575,6 +576,19 @@ module tb_classifier;
            groups[serial].window
            ));
     end
+    // An older group that was complete no later than this one goes first
+    foreach (groups[other]) begin
+      if (other < serial && !groups[other].decided && groups[other].complete_cycle != 0 &&
+          groups[serial].complete_cycle != 0 &&
+          groups[other].complete_cycle <= groups[serial].complete_cycle) begin
+        fail($sformatf(
+             "group %0d decided before group %0d, which is older and complete since cycle %0d",
+             serial,
+             other,
+             groups[other].complete_cycle
+             ));
+      end
+    end
     cfg = jp_cfg[groups[serial].slot];
     decisions_by_ni[cfg.ni]++;
     if (groups[serial].votes == '{default: '{default: 0}}) begin
@@ -933,6 +947,133 @@ module tb_classifier;
     sample ();
   endtask
 
+  // Three groups of one window RE each, opened as numbers 14, 15 and 0. The
+  // oldest (14) and the youngest (0) complete in one cycle, by a park record
+  // and an abstention, and the middle one (15) a cycle later, so the order of
+  // the decisions must be 14, 15, 0 and not the lowest number first.
+  task automatic oldest_first();
+    localparam int NUMBERS[3] = '{14, 15, 0};
+    park_t    records[3];
+    int       tags[3];
+    int       order[$];
+    int       rerun_tags[$];
+    job_cfg_t cfg;
+    int       waited;
+
+    issue_enable = 1'b0;
+    cfg = jp_cfg[0];
+    for (int group = 0; group < 3; group++) begin
+      tags[group] = (next_tag + group) % TAGS;
+      for (int index = 0; index < $bits(park_t); index++) begin
+        records[group][index] = 1'($urandom);
+      end
+      records[group].tag = tag_t'(tags[group]);
+      records[group].slot = '0;
+      records[group].cls_group = CLS_GROUP_W'(NUMBERS[group]);
+      for (int interferer = 0; interferer < NI_MAX; interferer++) begin
+        records[group].vote[interferer].valid = (interferer < int'(cfg.ni));
+      end
+    end
+
+    // Opens of 14 and 15, whose window REs vote
+    for (int group = 0; group < 2; group++) begin
+      @(negedge clk);
+      eng_cls_park_valid = '0;
+      disp_cls_intake_valid = 1'b1;
+      disp_cls_intake = '0;
+      disp_cls_intake.cls_group = CLS_GROUP_W'(NUMBERS[group]);
+      disp_cls_intake.open = 1'b1;
+      disp_cls_intake.first_tag = TAG_W'(tags[group]);
+      disp_cls_intake.size = VOTE_N_W'(1);
+      @(posedge clk);
+      cycle++;
+    end
+
+    // 14 parks alone and is granted
+    @(negedge clk);
+    disp_cls_intake_valid = 1'b0;
+    eng_cls_park_valid[0] = 1'b1;
+    eng_cls_park[0] = records[0];
+    @(posedge clk);
+    cycle++;
+
+    // 14's record is taken as 0 opens and abstains, and 15 asks
+    @(negedge clk);
+    if (!cls_eng_park_ready[0]) begin
+      fail("oldest first: the record of group 14 is not taken when planned");
+    end
+    disp_cls_intake_valid = 1'b1;
+    disp_cls_intake = '0;
+    disp_cls_intake.cls_group = CLS_GROUP_W'(NUMBERS[2]);
+    disp_cls_intake.open = 1'b1;
+    disp_cls_intake.abstain = 1'b1;
+    disp_cls_intake.first_tag = TAG_W'(tags[2]);
+    disp_cls_intake.size = VOTE_N_W'(1);
+    eng_cls_park_valid[1] = 1'b1;
+    eng_cls_park[1] = records[1];
+    @(posedge clk);
+    cycle++;
+
+    @(negedge clk);
+    if (!cls_eng_park_ready[1]) begin
+      fail("oldest first: the record of group 15 is not taken when planned");
+    end
+    disp_cls_intake_valid = 1'b0;
+    eng_cls_park_valid[0] = 1'b0;
+    @(posedge clk);
+    cycle++;
+
+    // Decisions, then the two voters' records out of the re-run queue
+    @(negedge clk);
+    eng_cls_park_valid = '0;
+    disp_cls_rerun_ready = 1'b1;
+    waited = 0;
+    while (order.size() < 3 || !u_dut.rerun_empty || u_dut.parked_q != '0 ||
+           !u_dut.walk_idle) begin
+      @(posedge clk);
+      cycle++;
+      if (cls_disp_decision_valid) begin
+        int votes[MODS];
+        int group;
+        order.push_back(int'(cls_disp_decision.cls_group));
+        group = (cls_disp_decision.cls_group == CLS_GROUP_W'(NUMBERS[0])) ? 0 :
+            (cls_disp_decision.cls_group == CLS_GROUP_W'(NUMBERS[1])) ? 1 : 2;
+        for (int interferer = 0; interferer < int'(cfg.ni); interferer++) begin
+          foreach (votes[modulation]) votes[modulation] = 0;
+          if (group < 2) votes[records[group].vote[interferer].modulation] = 1;
+          if (cls_disp_decision.decision[interferer] !=
+              reference_decision(cfg.cand[interferer], votes, int'(cfg.vbias))) begin
+            fail($sformatf("oldest first: group %0d interferer %0d decided %0d",
+                           cls_disp_decision.cls_group, interferer,
+                           cls_disp_decision.decision[interferer]));
+          end
+        end
+      end
+      if (cls_disp_rerun_valid && disp_cls_rerun_ready) begin
+        rerun_tags.push_back(int'(cls_disp_rerun.tag));
+      end
+      if (++waited > 200) begin
+        fail("oldest first: the three groups did not run out");
+        break;
+      end
+      @(negedge clk);
+    end
+    if (order.size() != 3 || order[0] != NUMBERS[0] || order[1] != NUMBERS[1] ||
+        order[2] != NUMBERS[2]) begin
+      fail($sformatf("oldest first: decision order %p, expected 14, 15, 0", order));
+    end
+    if (rerun_tags.size() != 2 || rerun_tags[0] != tags[0] || rerun_tags[1] != tags[1]) begin
+      fail($sformatf("oldest first: re-run records for tags %p, expected %0d and %0d",
+                     rerun_tags, tags[0], tags[1]));
+    end
+    oldest_first_runs++;
+
+    foreach (NUMBERS[group]) live_serial[NUMBERS[group]] = -1;
+    next_number = (NUMBERS[2] + 1) % NUM_CLS_GROUPS;
+    park_taken = '{default: 1'b0};
+    issue_enable = 1'b1;
+  endtask
+
   task automatic random_traffic(input int cycles);
     for (int block = 0; block < cycles; block += 250) begin
       case ($urandom_range(
@@ -979,6 +1120,7 @@ module tb_classifier;
     tie_decisions = 0;
     voteless_decisions = 0;
     tags_full_cycles = 0;
+    oldest_first_runs = 0;
     for (int interferer = 0; interferer < NI_MAX; interferer++) begin
       for (int modulation = 0; modulation < MODS; modulation++) begin
         seen_votes[interferer][modulation] = 0;
@@ -1029,6 +1171,11 @@ module tb_classifier;
     max_delay = 60;
     new_jobs();
 
+    // Two complete groups at once, the younger one with the lower number
+    oldest_first();
+    random_traffic(1000);
+    new_jobs();
+
     // Flushes with records parked and queued
     for (int round = 0; round < 6; round++) begin
       set_mix(100, 10, 10, $urandom_range(0, 60));
@@ -1072,7 +1219,7 @@ module tb_classifier;
     $display("tb_classifier: %0d flushes, %0d errors", flushes, errors);
     if (late_parks == 0 || ties == 0 || empty_windows == 0 || full_cycles == 0 ||
         tie_decisions == 0 || voteless_decisions == 0 || decisions_by_ni[1] == 0 ||
-        decisions_by_ni[2] == 0 || tags_full_cycles == 0 ||
+        decisions_by_ni[2] == 0 || tags_full_cycles == 0 || oldest_first_runs == 0 ||
         cand_sizes[2] == 0 || cand_sizes[3] == 0 || cand_sizes[4] == 0) begin
       fail("a case of the plan was not reached");
     end

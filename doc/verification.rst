@@ -348,6 +348,8 @@ two interferers with different candidates   ``intf_two_sets``
 erasures inside a vote window               ``intf_window``
 group that ends inside its window           ``intf_window``
 window without votes                        ``intf_window``
+two groups complete in one cycle, the       ``classifier``
+younger one with the lower number
 voter re-run to the cap                     ``intf_rerun_cap``
 abort with every reorder entry in use and   ``intf_abort_full``
 voters parked, counts exact

@@ -119,7 +119,7 @@ requirements let a layout take whole, so `make pnr` lays out the design unit by
 unit from one `syn/pnr/config.mk` and one `syn/pnr/dsd_pnr.sdc`. Units under
 40,000 cells are laid out whole. The QR unit is laid out as its frames
 (`dsd_qr_scale`, `dsd_qr_gram`, and `dsd_qr_solve` and `dsd_qr_update` at each
-level). The rotation (52,141 cells) and the engine (about 90,000 cells) are
+level). The rotation (52,182 cells) and the engine (about 90,000 cells) are
 laid out whole although they are past that limit. The rotation has no parts
 and no size parameter, and the engine's sub-modules hold no registers and pass
 whole context records (tens of thousands of ports each), so a layout of one of
@@ -136,21 +136,21 @@ dsd_rotate"`.
 | `dsd_input_buf` | 25,127 | +635.0 / +52.9 | +888.6 / +9.2 |
 | `dsd_dispatch` | 16,943 | +329.0 / +11.0 | +701.5 / +14.6 |
 | `dsd_llr` | 26,851 | +337.8 / +33.0 | +716.3 / +24.1 |
-| `dsd_classifier` | 12,444 | +991.8 / +40.2 | +1569.7 / +12.3 |
+| `dsd_classifier` | 12,454 | +873.6 / +53.6 | +1516.1 / +13.6 |
 | `dsd_rob` | 20,836 | +913.3 / +25.1 | +997.5 / +23.9 |
 | `dsd_packer` | 6,312 | +1206.0 / +47.1 | +1647.9 / +29.1 |
 | `dsd_health` | 7,798 | +744.2 / +54.5 | +925.3 / +29.4 |
 | `dsd_qr_scale` | 40,311 | +1037.8 / +38.8 | +1707.2 / +23.0 |
-| `dsd_qr_gram` | 65,109 | +659.8 / +49.9 | +1360.3 / +26.9 |
+| `dsd_qr_gram` | 62,862 | +547.6 / +39.9 | +1303.2 / +27.6 |
 | `dsd_qr_solve`, level 0 | 32,965 | +903.2 / +27.3 | +1772.0 / +25.5 |
 | `dsd_qr_solve`, level 1 | 41,543 | +883.0 / +36.2 | +1757.4 / +24.1 |
-| `dsd_qr_solve`, level 2 | 43,412 | +722.4 / +42.0 | +1494.4 / +25.0 |
-| `dsd_qr_solve`, level 3 | 41,296 | +732.7 / +26.9 | +1612.1 / +24.5 |
-| `dsd_qr_update`, level 0 | 62,501 | +431.4 / +48.4 | +1292.2 / +23.9 |
-| `dsd_qr_update`, level 1 | 51,903 | +256.1 / +44.5 | +1174.2 / +24.2 |
-| `dsd_qr_update`, level 2 | 50,871 | +334.6 / +44.3 | +1203.4 / +23.9 |
+| `dsd_qr_solve`, level 2 | 43,362 | +734.0 / +27.7 | +1674.7 / +24.9 |
+| `dsd_qr_solve`, level 3 | 42,513 | +752.1 / +40.2 | +1618.1 / +25.0 |
+| `dsd_qr_update`, level 0 | 62,696 | +159.6 / +43.7 | +1110.4 / +26.6 |
+| `dsd_qr_update`, level 1 | 55,463 | +290.1 / +45.7 | +1188.8 / +24.3 |
+| `dsd_qr_update`, level 2 | 52,686 | +377.1 / +47.6 | +1261.0 / +23.2 |
 | `dsd_qr_update`, level 3 | 44,693 | +447.5 / +36.1 | +1323.8 / +20.5 |
-| `dsd_rotate` (whole) | 63,772 | +493.2 / +54.3 | +940.0 / +14.7 |
+| `dsd_rotate` (whole) | 64,491 | +502.6 / +49.4 | +933.0 / +12.2 |
 | `dsd_engine` (whole) | 100,523 | +555.2 / +38.3 | +859.6 / +11.1 |
 
 Every layout routes every net with no router DRC violation, and the
@@ -181,7 +181,7 @@ hold.
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 36 rows (30 drawn across the units, one of them replaced when its line was gone, 3 for the health counters and 3 for the classifier): 31 killed, M06, M08 and M28 proved equivalent with eqy, M20 and M30 waived | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 89,684 cells, +4.1 ps, +18.2 ps | `make synth-engine` |
-| QR unit alone: setup slack, hold slack | met | +179.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
+| QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,753,111 cells, −176.2 ps (missed), −11.5 ps before hold repair | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (51 s) | `make gls` |
 | unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
@@ -203,7 +203,7 @@ minutes (1,531 s) on 8 cores.
   design has not been laid out. Two rounds of repair were made: the engine's
   pipeline was reworked for the second metric lane and for one multiply and
   one add per stage, and the QR unit's multiplier operands are registered
-  (+179.9 ps alone, `make synth-unit UNIT=dsd_qr`). With the engine's first
+  (+267.9 ps alone, `make synth-unit UNIT=dsd_qr`). With the engine's first
   arrangement of stage 0 (two products summed in one tree), the whole design
   measured −165.8 ps.
 - Hold before hold repair is −11.5 ps in `make synth`, from the LLR unit into
@@ -266,8 +266,12 @@ minutes (1,531 s) on 8 cores.
 - The fuzz test checks a job cut by a reset only on the beats that left
   before the reset, and does not draw a few fault combinations that its
   predictions cannot follow (listed in `doc/verification.rst`, "Fuzz test").
+- The equivalence job holds every x of a reference strictly, but the layouts
+  of `dsd_job_proc`, `dsd_input_buf`, `dsd_dispatch` and `dsd_engine` in the
+  Layout table were proved under an earlier job that let such an x take any
+  value. Their references still hold an x (an x constant in the first three,
+  an index that can pass an array's end in the engine, by the reference's
+  findings), and they have not been laid out and proved again.
 - `target_slot_cap` cannot put every RE at the cap: the search ends early for
   some REs even at low SNR (37,907 of 38,038 detected REs at the cap, mean
   59.98 of 60 visits).
-- The routed netlists' equivalence runs with X in the reference as don't-care
-  where the reference has one.

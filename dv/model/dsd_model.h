@@ -360,7 +360,8 @@ enum HealthCounter {
   kHealthVotes = 19,
   kHealthReruns = 27,
   kHealthResumes = 28,
-  kHealthDroppedLevels = 29
+  kHealthDroppedLevels = 29,
+  kHealthStalePackets = 30
 };
 
 // What one RE adds, with its group and PRB header on the first RE of each;
@@ -401,6 +402,8 @@ struct JobResult {
   uint32_t status[4] = {};
   std::vector<HealthRe> health;  // one per RE in RE order
   std::vector<ClsGroupResult> groups;  // interference jobs only, in stream order
+  int stale_low = 0;  // stale packets dropped while the job looked for its own
+  int stale_high = 0;
 };
 
 // One RE as the health counters see it, filled in by the job-level model
@@ -441,6 +444,9 @@ class JobModel {
   void push_chan(const uint32_t data[4], bool last, uint32_t user);
   void push_rx(const uint32_t data[4], bool last, uint32_t user);
   void input_timeout(int job);
+  // Drops every beat that no completed job took, as the block does after a
+  // failed status write; returns the number of jobs completed
+  int discard_input();
   int run();
   int jobs() const { return int(jobs_.size()); }
   const JobResult& result(int job) const { return jobs_.at(size_t(job)).result; }

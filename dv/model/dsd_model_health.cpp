@@ -87,6 +87,11 @@ void health_of_job(const JobResult& res, int res_count, uint64_t low[kHealthWord
       sum[kHealthDroppedLevels] += h.dropped_levels;
     }
   }
+  // Stale packets come ahead of the job's own packets, so every RE follows them
+  if (res.done) {
+    low[kHealthStalePackets] += res_count == 0 ? 0 : uint64_t(res.stale_low);
+    high[kHealthStalePackets] += uint64_t(res.stale_high);
+  }
   if (res_count >= 0 || !res.done) return;
 
   // One of the codes that a legal timing gives

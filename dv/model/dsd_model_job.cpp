@@ -109,6 +109,7 @@ struct JobModel::Parse {
   bool length_error = false;
   bool framing_error = false;
   bool timeout = false;
+  int stale = 0;
 };
 
 // The interference switch is a testbench setting, so a reset keeps it
@@ -209,11 +210,12 @@ bool JobModel::parse_stream(const Job& job, bool is_chan, size_t start, Parse& o
     if (!seq_known) break;
     int age = (job.cfg.seq - packet_seq) & 0xFFFF;
     if (age == 0) break;
-    if (age >= 32768) {
+    if (age == 0xFFFF) {
       out.framing_error = true;
       out.end = pos;
       return true;
     }
+    out.stale++;
     pos++;
     if (!drop_rest(beat.last)) return false;
     if (out.timeout) {
@@ -543,8 +545,24 @@ int JobModel::run() {
     chan_pos_ = chan.end;
     rx_pos_ = rx.end;
     finish_job(job, chan, rx);
+
+    // After a framing error on one stream the block may end the job's input
+    // before the other stream's own packet starts, and then drops that packet
+    // as stale for the next job instead
+    JobResult& res = job.result;
+    res.stale_low = chan.stale + rx.stale;
+    res.stale_high = res.stale_low;
+    if (chan.framing_error && !rx.framing_error && rx.received > 0) res.stale_high++;
+    if (rx.framing_error && !chan.framing_error && chan.received > 0) res.stale_high++;
     completed_++;
   }
+  return completed_;
+}
+
+int JobModel::discard_input() {
+  run();
+  chan_pos_ = chan_.size();
+  rx_pos_ = rx_.size();
   return completed_;
 }
 

@@ -242,6 +242,17 @@ void check_packet(const JobResult& r, const Desc& d, const Stimulus& s, const st
   if (check_signs) check(wrong == 0, id + ": " + std::to_string(wrong) + " hard decisions wrong at high SNR");
 }
 
+// STALE_PACKETS of one completed job as a range
+void check_stale(const JobResult& r, int low, int high, const std::string& id) {
+  uint64_t sum_low[kHealthWords];
+  uint64_t sum_high[kHealthWords];
+  health_of_job(r, -1, sum_low, sum_high);
+  check(sum_low[kHealthStalePackets] == uint64_t(low) && sum_high[kHealthStalePackets] == uint64_t(high),
+        id + ": STALE_PACKETS " + std::to_string(sum_low[kHealthStalePackets]) + " to " +
+            std::to_string(sum_high[kHealthStalePackets]) + ", expected " + std::to_string(low) + " to " +
+            std::to_string(high));
+}
+
 void test_clean_jobs(std::mt19937& rng) {
   for (int n = 0; n < 40; n++) {
     Desc d;
@@ -382,22 +393,87 @@ void test_erasures_and_errors(std::mt19937& rng) {
     check_packet(m.result(0), wrap, s, std::vector<bool>(size_t(res), false), kOk, "sequence wrap", true);
   }
 
-  // Half the sequence space apart is newer, one less is older
-  for (int gap : {32767, 32768}) {
-    JobModel m;
-    feed(m, d);
-    Desc other = d;
-    other.seq = (d.seq - gap) & 0xFFFF;
-    Stimulus foreign = make_job(other, rng, 1000, 0.0, 50);
-    Stimulus s = make_job(d, rng, 1000, 0.0, 50);
-    feed(m, foreign.chan, std::vector<StreamBeat>());
-    feed(m, s.chan, s.rx);
-    m.run();
-    std::string id = "sequence gap " + std::to_string(gap);
-    if (gap == 32767)
+  // Only SEQ + 1 ends the job. Every other number is stale whatever its age,
+  // on either stream, and the job is not affected
+  for (int gap : {1, 2, 100, 32767, 32768, 32769, 65534}) {
+    for (bool on_chan : {true, false}) {
+      JobModel m;
+      feed(m, d);
+      Desc other = d;
+      other.seq = (d.seq - gap) & 0xFFFF;
+      Stimulus foreign = make_job(other, rng, 1000, 0.0, 50);
+      Stimulus s = make_job(d, rng, 1000, 0.0, 50);
+      if (on_chan)
+        feed(m, foreign.chan, std::vector<StreamBeat>());
+      else
+        feed(m, std::vector<StreamBeat>(), foreign.rx);
+      feed(m, s.chan, s.rx);
+      std::string id = std::string(on_chan ? "channel" : "sample") + " packet " + std::to_string(gap) + " old";
+      check(m.run() == 1, id + ": not completed");
       check_packet(m.result(0), d, s, std::vector<bool>(size_t(res), false), kOk, id, true);
-    else
-      check_packet(m.result(0), d, s, std::vector<bool>(size_t(res), true), kFramingError, id, false);
+      check_stale(m.result(0), 1, 1, id);
+    }
+  }
+
+  // The chapter's example: with SEQ = 40000, 7233, 7232, 39999 and 40002 are
+  // dropped, and 40001 ends the job
+  {
+    JobModel m;
+    Desc job = d;
+    job.seq = 40000;
+    Desc next = d;
+    next.seq = 40001;
+    feed(m, job);
+    feed(m, next);
+    Stimulus s2 = make_job(next, rng, 1000, 0.0, 50);
+    std::vector<StreamBeat> before;
+    for (int number : {7233, 7232, 39999, 40002}) {
+      Desc other = d;
+      other.seq = number;
+      Stimulus foreign = make_job(other, rng, 1000, 0.0, 50);
+      before.insert(before.end(), foreign.chan.begin(), foreign.chan.end());
+    }
+    Stimulus s = make_job(job, rng, 1000, 0.0, 50);
+    feed(m, before, s.rx);
+    feed(m, s2.chan, s2.rx);
+    check(m.run() == 2, "SEQ 40000: both jobs complete");
+    check_packet(m.result(0), job, s, std::vector<bool>(size_t(res), true), kFramingError, "SEQ 40000", false);
+    check_stale(m.result(0), 4, 5, "SEQ 40000");
+    check_packet(m.result(1), next, s2, std::vector<bool>(size_t(res), false), kOk, "SEQ 40001", true);
+    check_stale(m.result(1), 0, 0, "SEQ 40001");
+  }
+
+  // A job that ends early on the channel stream leaves a stale sample packet
+  // to the next job, for which it is 32,768 old, and every later job runs
+  {
+    const int jobs = 6;
+    JobModel m;
+    std::vector<Desc> ds;
+    std::vector<Stimulus> ss;
+    for (int j = 0; j < jobs; j++) {
+      Desc dj = d;
+      dj.seq = (0x7FF0 + j) & 0xFFFF;
+      ds.push_back(dj);
+      ss.push_back(make_job(dj, rng, 1000, 0.0, 50));
+      feed(m, dj);
+    }
+    Desc old = d;
+    old.seq = (ds[0].seq - 32767) & 0xFFFF;
+    Stimulus stale = make_job(old, rng, 1000, 0.0, 50);
+    // job 0 lost its channel packet, and the stale sample packet comes after its own
+    std::vector<StreamBeat> rx = ss[0].rx;
+    rx.insert(rx.end(), stale.rx.begin(), stale.rx.end());
+    feed(m, std::vector<StreamBeat>(), rx);
+    for (int j = 1; j < jobs; j++) feed(m, ss[size_t(j)].chan, ss[size_t(j)].rx);
+    check(m.run() == jobs, "left-over stale packet: every job completes");
+    check_packet(m.result(0), ds[0], ss[0], std::vector<bool>(size_t(res), true), kFramingError,
+                 "job ended early on the channel stream", false);
+    check_stale(m.result(0), 0, 1, "job ended early on the channel stream");
+    for (int j = 1; j < jobs; j++) {
+      std::string id = "job " + std::to_string(j) + " after a left-over stale packet";
+      check_packet(m.result(j), ds[size_t(j)], ss[size_t(j)], std::vector<bool>(size_t(res), false), kOk, id, true);
+      check_stale(m.result(j), j == 1 ? 1 : 0, j == 1 ? 1 : 0, id);
+    }
   }
 
   // Newer packet on the rx stream: FRAMING_ERROR, and the packet serves the next job
@@ -829,6 +905,52 @@ void test_insert(std::mt19937& rng) {
   }
 }
 
+// After a failed status write the block drops the held start beat and every
+// beat until the restart, and the host sends every job from RING_HEAD again.
+// After a failed fetch alone nothing is dropped.
+void test_discard(std::mt19937& rng) {
+  Desc first;
+  first.seq = 500;
+  Desc later = first;
+  later.seq = 501;
+  Stimulus s0 = make_job(first, rng, 1000.0, 0.0, 50);
+  Stimulus s1 = make_job(later, rng, 1000.0, 0.0, 50);
+  uint32_t w[16];
+  {
+    JobModel m;
+    feed(m, first);
+    feed(m, later);
+    feed(m, s0.chan, s0.rx);
+    // the held first beat of the later job's sample packet, and the rest as the host completes it
+    feed(m, std::vector<StreamBeat>(), s1.rx);
+    check(m.discard_input() == 1, "discard: the first job alone completed");
+    first.words(w);
+    check(m.insert_desc(1, w), "discard: re-run ahead of the pending job");
+    Stimulus again = make_job(first, rng, 1000.0, 0.0, 50);
+    Stimulus later_again = make_job(later, rng, 1000.0, 0.0, 50);
+    feed(m, again.chan, again.rx);
+    feed(m, later_again.chan, later_again.rx);
+    check(m.run() == 3, "discard: three jobs completed");
+    const int res = first.res();
+    check_packet(m.result(1), first, again, std::vector<bool>(size_t(res), false), kOk, "discard: re-run", true);
+    check_packet(m.result(2), later, later_again, std::vector<bool>(size_t(res), false), kOk,
+                 "discard: job behind the re-run", true);
+    for (int j = 0; j < 3; j++) check_stale(m.result(j), 0, 0, "discard: job " + std::to_string(j));
+  }
+  {
+    // without the discard the held beats stay for the later job
+    JobModel m;
+    feed(m, first);
+    feed(m, later);
+    feed(m, s0.chan, s0.rx);
+    feed(m, std::vector<StreamBeat>(), s1.rx);
+    check(m.run() == 1, "no discard: the later job waits for its channel packet");
+    feed(m, s1.chan, std::vector<StreamBeat>());
+    check(m.run() == 2, "no discard: the later job completes");
+    check_packet(m.result(1), later, s1, std::vector<bool>(size_t(first.res()), false), kOk, "no discard", true);
+  }
+}
+
 }  // namespace
 
 void test_jobs(std::mt19937& rng) {
@@ -839,4 +961,5 @@ void test_jobs(std::mt19937& rng) {
   test_interference_checks();
   test_interference_jobs(rng);
   test_insert(rng);
+  test_discard(rng);
 }

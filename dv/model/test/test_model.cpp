@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <algorithm>
+#include <chrono>
 #include <functional>
 #include <random>
 #include <string>
@@ -1013,9 +1014,13 @@ int main(int argc, char** argv) {
   }
   unsigned seed = 1;
   bool qr_only = false;
+  std::string only;
+  bool timing = false;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = unsigned(std::atoi(argv[i] + 6));
     if (std::string(argv[i]) == "--qr-float") qr_only = true;
+    if (std::strncmp(argv[i], "+only=", 6) == 0) only = std::string(",") + (argv[i] + 6) + ",";
+    if (std::string(argv[i]) == "--timing") timing = true;
   }
   std::mt19937 rng(seed);
 
@@ -1027,22 +1032,34 @@ int main(int argc, char** argv) {
     return failures == 0 ? 0 : 1;
   }
 
-  test_labels();
-  test_worked_example();
-  test_records(rng);
-  test_first_descent(rng);
-  test_stage2(rng);
-  test_against_second_search(rng);
-  test_llr(rng);
-  test_qr_example();
-  test_qr_against_float(rng);
-  test_qr_extremes(rng);
-  test_determinism(rng);
-  test_search(rng);
-  test_jobs(rng);
-  test_health(rng);
-  test_interference(rng);
-  test_lookahead(rng);
+  // Groups by name, so that other seeds can run the ones that draw random cases
+  const std::vector<std::pair<std::string, std::function<void()>>> groups = {
+      {"labels", [&] { test_labels(); }},
+      {"worked_example", [&] { test_worked_example(); }},
+      {"records", [&] { test_records(rng); }},
+      {"first_descent", [&] { test_first_descent(rng); }},
+      {"stage2", [&] { test_stage2(rng); }},
+      {"second_search", [&] { test_against_second_search(rng); }},
+      {"llr", [&] { test_llr(rng); }},
+      {"qr_example", [&] { test_qr_example(); }},
+      {"qr_float", [&] { test_qr_against_float(rng); }},
+      {"qr_extremes", [&] { test_qr_extremes(rng); }},
+      {"determinism", [&] { test_determinism(rng); }},
+      {"search", [&] { test_search(rng); }},
+      {"jobs", [&] { test_jobs(rng); }},
+      {"health", [&] { test_health(rng); }},
+      {"interference", [&] { test_interference(rng); }},
+      {"lookahead", [&] { test_lookahead(rng); }},
+  };
+  for (const auto& group : groups) {
+    if (!only.empty() && only.find("," + group.first + ",") == std::string::npos) continue;
+    auto start = std::chrono::steady_clock::now();
+    group.second();
+    if (timing) {
+      double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+      std::printf("time %s %.1f s\n", group.first.c_str(), seconds);
+    }
+  }
 
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0) std::printf("TEST PASSED\n");

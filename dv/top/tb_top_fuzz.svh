@@ -3,6 +3,7 @@
 localparam int FUZZ_TIMEOUT = 1000;
 localparam int FUZZ_STALL = FUZZ_TIMEOUT + 400;
 localparam longint FUZZ_BATCH_LIMIT = 400_000;
+localparam longint FUZZ_DRAIN_LIMIT = 50_000;
 localparam int FUZZ_MAX_DUMPS = 12;
 localparam int FUZZ_INTF_PERCENT = 50;
 
@@ -39,15 +40,13 @@ class fuzz_run;
   bit damaged;
   bit chan_touched;
   bit rx_touched;
-  bit boundary;
+  bit resent;
   int stall_unit = -1;
   bit timeout_declared;
   bit timeout_end;
 
   // a failed status write of another job: this one ran in the table and left without a status
   bit no_status;
-  bit hold_sources;
-  bit lift_sources;
 
   // results
   bit has_write;
@@ -88,7 +87,11 @@ int fuzz_intf_checked = 0;
 int fuzz_packet_only = 0;
 int fuzz_reset_cut = 0;
 longint fuzz_llrs_compared = 0;
-fuzz_run fuzz_lift_run = null;
+int fuzz_resent = 0;
+int fuzz_resent_framing = 0;
+// Beats the block had taken when the table emptied after a failed status write
+int fuzz_empty_chan_taken = -1;
+int fuzz_empty_rx_taken = -1;
 int fuzz_events[string];
 
 // Input time-out as the interface chapter counts it, seen at the ports. Only
@@ -96,9 +99,15 @@ int fuzz_events[string];
 int fuzz_idle = 0;
 fuzz_run fuzz_timeout_run = null;
 
+// A packet whose start the block took and whose TLAST it has not, per stream
+bit fuzz_chan_open = 0;
+bit fuzz_rx_open = 0;
+
 always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
     fuzz_idle = 0;
+    fuzz_chan_open = 0;
+    fuzz_rx_open = 0;
   end else if (fuzz_feed) begin
     bit taken;
     taken = 0;
@@ -114,10 +123,12 @@ always @(posedge clk or negedge rst_n) begin
     end
     if (s_axis_chan_tvalid && s_axis_chan_tready) begin
       dsd_model_pkg::dsd_model_push_chan(s_axis_chan_tdata, s_axis_chan_tlast, s_axis_chan_tuser);
+      fuzz_chan_open = !s_axis_chan_tlast;
       taken = 1;
     end
     if (s_axis_rx_tvalid && s_axis_rx_tready) begin
       dsd_model_pkg::dsd_model_push_rx(s_axis_rx_tdata, s_axis_rx_tlast, s_axis_rx_tuser);
+      fuzz_rx_open = !s_axis_rx_tlast;
       taken = 1;
     end
     if (taken) begin
@@ -456,9 +467,27 @@ function automatic void fuzz_data(fuzz_run run);
   job.build_packets();
 endfunction
 
+// Age of a stale packet. Age 1 is the previous job's number, which that job
+// would take while it still looks for its own packet on the stream, so it is
+// drawn only where the caller has ruled that out. Any other age is stale for
+// every job of a batch that can meet it, up to 65,500, because a packet left to
+// a later job only grows older there and only SEQ + 1 would end a job.
+function automatic int fuzz_stale_age(bit near_ok);
+  int age;
+  case (rng.range(0, 5))
+    0: age = near_ok ? 1 : 2;
+    1: age = 32767;
+    2: age = 32768;
+    default: age = rng.range(2, 65500);
+  endcase
+  if (age == 1 || age == 32767 || age == 32768) fuzz_note($sformatf("stale_age%0d", age));
+  else fuzz_note("stale_age_other");
+  return age;
+endfunction
+
 // A fault on one input packet of the job. Faults that leave the job waiting
 // for a later start bit are drawn only when a later job of the batch follows.
-function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, bit boundary_ok,
+function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, bit near_ok,
                                           int forced = -1);
   tb_job job;
   beat_t pkt[$];
@@ -545,9 +574,7 @@ function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, 
     end
     default: begin
       int age;
-      age = rng.chance(30) ? 16 : rng.range(16, 32751);
-      if (boundary_ok && rng.chance(20)) age = 32767;
-      if (age == 32767) run.boundary = 1;
+      age = fuzz_stale_age(near_ok);
       if (chan) pkt[0].data[63:48] = 16'(job.seq - age);
       else pkt[0].user[16:1] = 16'(job.seq - age);
       run.framing = 1;
@@ -559,12 +586,7 @@ function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, 
   if (name == "stale_copy") begin
     beat_t copy[$];
     int age;
-    // At least the batch size old, so that no earlier job of the batch can
-    // take it for its own. The half-range boundary is drawn only where no
-    // abort can leave the packet to a later job, for which it is newer.
-    age = rng.range(16, 32751);
-    if (boundary_ok && rng.chance(20)) age = 32767;
-    if (age == 32767) run.boundary = 1;
+    age = fuzz_stale_age(near_ok);
     copy = chan ? job.chan_pkt : job.rx_pkt;
     if (chan) copy[0].data[63:48] = 16'(job.seq - age);
     else copy[0].user[16:1] = 16'(job.seq - age);
@@ -579,15 +601,15 @@ function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, 
   run.faults = {run.faults, chan ? " chan:" : " rx:", name};
 endfunction
 
-// A newer packet ahead of job j: a copy of job j+d's own packet, so jobs j
-// to j+d-1 end as FRAMING_ERROR and job j+d takes the copy as its own
+// A copy of job j+d's own packet ahead of job j. With d = 1 the copy carries
+// SEQ + 1, so job j ends as FRAMING_ERROR and job j+1 takes the copy as its
+// own. With d = 2 the copy is stale for job j and every job runs as usual.
 function automatic void fuzz_newer(fuzz_run batch[$], int j, bit chan);
   int d;
   d = rng.range(1, 2);
   if (j + d >= batch.size()) return;
   for (int i = j; i <= j + d; i++) begin
     if (chan ? batch[i].chan_touched : batch[i].rx_touched) return;
-    if (batch[i].boundary) return;
   end
   for (int i = j; i <= j + d; i++) begin
     if (chan) batch[i].chan_touched = 1;
@@ -595,15 +617,16 @@ function automatic void fuzz_newer(fuzz_run batch[$], int j, bit chan);
   end
   if (chan) batch[j].chan_before = batch[j+d].chan_clean;
   else batch[j].rx_before = batch[j+d].rx_clean;
-  for (int i = j; i < j + d; i++) begin
+  for (int i = j; i < j + 1 && d == 1; i++) begin
     batch[i].framing = 1;
     batch[i].damaged = 1;
     foreach (batch[i].must_erase[r]) begin
       batch[i].must_erase[r] = 1;
       batch[i].shifted[r] = 0;
     end
-    batch[i].faults = {batch[i].faults, chan ? " chan:" : " rx:", $sformatf("newer%0d", d)};
+    batch[i].faults = {batch[i].faults, chan ? " chan:" : " rx:", "newer1"};
   end
+  if (d == 2) batch[j].faults = {batch[j].faults, chan ? " chan:" : " rx:", "newer2"};
   fuzz_note($sformatf("%s_newer%0d", chan ? "chan" : "rx", d));
 endfunction
 
@@ -678,8 +701,8 @@ function automatic void fuzz_mark_timeout(fuzz_run run);
   end
 endfunction
 
-function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit boundary_ok,
-                                      bit end_tlast);
+function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit near_chan_ok,
+                                      bit near_rx_ok, bit end_tlast);
   fuzz_run run;
   tb_job   job;
   bit      intf_shape;
@@ -698,18 +721,17 @@ function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowe
     fuzz_note("stall");
   end else if (end_tlast) begin
     // the last job of the batch loses TLAST, so only the time-out can end it
-    fuzz_stream_fault(run, rng.chance(50), 0, boundary_ok, 10);
+    fuzz_stream_fault(run, rng.chance(50), 0, 0, 10);
     run.timeout_end = 1;
   end else if (faults_allowed && rng.chance(35)) begin
-    // A stale packet at the half-range boundary is newer for the next job. A
-    // fault on the other stream can end this job early and leave the stale
-    // packet to the next job, so the boundary goes only to a job with one fault.
+    // A fault on the other stream can end this job early and leave a stale
+    // packet to the next job, for which it is one job older
     bit chan;
     bit second;
     chan   = rng.chance(50);
     second = rng.chance(15);
-    fuzz_stream_fault(run, chan, has_next, boundary_ok && !second);
-    if (second) fuzz_stream_fault(run, !chan, has_next, 0);
+    fuzz_stream_fault(run, chan, has_next, chan ? near_chan_ok : near_rx_ok);
+    if (second) fuzz_stream_fault(run, !chan, has_next, chan ? near_rx_ok : near_chan_ok);
   end
   fuzz_mark(run);
   intf_shape = job.ni > 0;
@@ -771,19 +793,6 @@ function automatic void fuzz_push_run(fuzz_run run);
   foreach (run.job.chan_pkt[i]) u_chan.push(run.job.chan_pkt[i]);
   foreach (run.rx_before[i]) u_rx.push(run.rx_before[i]);
   foreach (run.job.rx_pkt[i]) u_rx.push(run.job.rx_pkt[i]);
-
-  // Hold back the later jobs of the batch until a planned status-write error has
-  // been served, so that the sender can send the re-run jobs ahead of them
-  if (run.hold_sources) begin
-    u_chan.limit = u_chan.accepted + u_chan.pending();
-    u_rx.limit = u_rx.accepted + u_rx.pending();
-  end
-endfunction
-
-function automatic void fuzz_lift_sources();
-  u_chan.limit = -1;
-  u_rx.limit = -1;
-  fuzz_lift_run = null;
 endfunction
 
 // Outputs
@@ -831,7 +840,6 @@ function automatic void fuzz_collect();
     end
     fuzz_log_pos++;
     fuzz_status_ptr++;
-    if (run == fuzz_lift_run && run.resp == 2'b00) fuzz_lift_sources();
   end
 endfunction
 
@@ -1118,6 +1126,13 @@ function automatic void fuzz_progress(bit flush);
       fuzz_check_exact(run, mask, record);
     end
     if (run.resp != 2'b00) fuzz_note("failed_status_write_checked");
+    if (run.resent) begin
+      fuzz_resent++;
+      if (code == STATUS_FRAMING_ERROR && !run.framing) begin
+        fuzz_resent_framing++;
+        fuzz_fail(run, "sent again after a failed status write and ended as FRAMING_ERROR");
+      end
+    end
     fuzz_by_code[code]++;
     fuzz_checked++;
     fuzz_next_check++;
@@ -1154,18 +1169,20 @@ task automatic fuzz_serve_irq();
     end
   end
   if (status[IRQ_ABORT_DONE] || status[IRQ_BUS_ERROR]) reg_write(REG_CTRL, 32'h1);
-  // a fetch error keeps the later jobs held until the planned status-write error has come
-  if (fuzz_lift_run != null && fuzz_lift_run.rerun) fuzz_lift_sources();
 endtask
 
-// The status write of run number failed got an error response. That job and
-// the job behind it in the table are fetched again after the restart, so the
-// sender sends their packets again ahead of every later job.
+// The status write of run number failed got an error response. Once the
+// table is empty the block drops every beat until CTRL.ENABLE = 1, so the
+// sender completes the packets it had started, stops, and after the restart
+// sends every job from RING_HEAD on again: the failed job, the jobs that ran
+// behind it without a status write, and every later job.
 task automatic fuzz_rerun_after(int failed);
   logic [31:0] status;
   longint start;
   int last;
   int at;
+  int completed;
+  bit held;
   beat_t chan_again[$];
   beat_t rx_again[$];
   fuzz_runs[failed].rerun = 1;
@@ -1179,18 +1196,44 @@ task automatic fuzz_rerun_after(int failed);
       return;
     end
   end while (status[0]);
+  fuzz_empty_chan_taken = u_chan.accepted;
+  fuzz_empty_rx_taken = u_rx.accepted;
   fuzz_collect();
   void'(dsd_model_pkg::dsd_model_run());
   last = failed;
-  if (failed + 1 < fuzz_runs.size()) begin
+  while (last + 1 < fuzz_runs.size()) begin
     bit [127:0] record;
-    if (dsd_model_pkg::dsd_model_job_status(failed + 1, record) != 0) begin
-      last = failed + 1;
-      fuzz_runs[last].no_status = 1;
-      fuzz_runs[last].rerun = 1;
-      fuzz_note("status_write_error_behind");
-      if (fuzz_runs[last].has_write) fail("a job behind a failed status write wrote its status");
+    if (dsd_model_pkg::dsd_model_job_status(last + 1, record) == 0) break;
+    last++;
+    fuzz_runs[last].no_status = 1;
+    fuzz_runs[last].rerun = 1;
+    fuzz_note("status_write_error_behind");
+    if (fuzz_runs[last].has_write) fail("a job behind a failed status write wrote its status");
+  end
+
+  // Complete the packets started at the ports, drop the rest of the queues
+  @(negedge clk);
+  held = fuzz_trim_queue(u_chan.queue, u_chan.tvalid, fuzz_chan_open);
+  held |= fuzz_trim_queue(u_rx.queue, u_rx.tvalid, fuzz_rx_open);
+  if (held) fuzz_note("started_packet_dropped");
+  // a head whose delay was drawn may be gone
+  if (u_chan.queue.size() == 0) u_chan.loaded = 0;
+  if (u_rx.queue.size() == 0) u_rx.loaded = 0;
+  start = cycle;
+  while (u_chan.queue.size() > 0 || u_rx.queue.size() > 0 || u_chan.tvalid || u_rx.tvalid) begin
+    if (cycle - start > FUZZ_DRAIN_LIMIT) begin
+      fail("the block did not take the rest of a started packet after a failed status write");
+      u_chan.queue.delete();
+      u_rx.queue.delete();
+      break;
     end
+    @(posedge clk);
+  end
+  fuzz_collect();
+  completed = dsd_model_pkg::dsd_model_discard_input();
+  if (completed != last + 1) begin
+    fail($sformatf("the model completed %0d jobs from input the block dropped (%0d ran)", completed,
+                   last + 1));
   end
 
   // the model takes the runs again in the block's order
@@ -1211,30 +1254,54 @@ task automatic fuzz_rerun_after(int failed);
     again.must_erase = new[old.must_erase.size()];
     again.shifted = new[old.shifted.size()];
     again.faults = old.faults;
+    again.framing = old.framing;
     again.rerun = 1;
+    again.resent = 1;
     foreach (again.desc[w]) desc[32*w+:32] = again.desc[w];
     if (dsd_model_pkg::dsd_model_insert_desc(at, desc) == 0) fail("model refused a re-run job");
     fuzz_runs.insert(at, again);
     at++;
-    foreach (again.chan_before[b]) chan_again.push_back(again.chan_before[b]);
-    foreach (again.job.chan_pkt[b]) chan_again.push_back(again.job.chan_pkt[b]);
-    foreach (again.rx_before[b]) rx_again.push_back(again.rx_before[b]);
-    foreach (again.job.rx_pkt[b]) rx_again.push_back(again.job.rx_pkt[b]);
   end
   foreach (fuzz_runs[i]) fuzz_runs[i].model_index = i;
   if (fuzz_status_ptr == last + 1 || fuzz_status_ptr == failed + 1) fuzz_status_ptr = last + 1;
   else fail($sformatf("status writes out of step after a failed one (%0d, %0d)", fuzz_status_ptr, last));
 
-  // A beat the source already shows must stay in front, so the resent packets go behind it
-  @(negedge clk);
-  for (int b = chan_again.size() - 1; b >= 0; b--) u_chan.queue.insert(u_chan.tvalid ? 1 : 0, chan_again[b]);
-  for (int b = rx_again.size() - 1; b >= 0; b--) u_rx.queue.insert(u_rx.tvalid ? 1 : 0, rx_again[b]);
-  if (u_chan.tvalid || u_rx.tvalid) fuzz_note("rerun_behind_shown_beat");
+  // every job from RING_HEAD on, in ring order, once the ring runs again
+  for (int i = last + 1; i < fuzz_runs.size(); i++) begin
+    fuzz_run run;
+    run = fuzz_runs[i];
+    if (!run.rerun) run.resent = 1;
+    foreach (run.chan_before[b]) chan_again.push_back(run.chan_before[b]);
+    foreach (run.job.chan_pkt[b]) chan_again.push_back(run.job.chan_pkt[b]);
+    foreach (run.rx_before[b]) rx_again.push_back(run.rx_before[b]);
+    foreach (run.job.rx_pkt[b]) rx_again.push_back(run.job.rx_pkt[b]);
+  end
+  reg_write(REG_CTRL, 32'h1);
+  foreach (chan_again[b]) u_chan.push(chan_again[b]);
+  foreach (rx_again[b]) u_rx.push(rx_again[b]);
   if (fuzz_trace) begin
-    $display("fuzz %0d: runs %0d to %0d again, chan shown %0d, rx shown %0d", cycle, failed, last,
-             u_chan.tvalid, u_rx.tvalid);
+    $display("fuzz %0d: runs %0d to %0d again, then runs %0d on", cycle, failed, last, at);
   end
 endtask
+
+// Keeps the beats of a packet that the sender has started, up to its TLAST:
+// the beat on show, or the rest of a packet whose start the block took.
+// Returns 1 when such a packet was found.
+function automatic bit fuzz_trim_queue(ref beat_t queue[$], input bit shown, input bit open);
+  int keep;
+  keep = 0;
+  if (shown || open) begin
+    keep = queue.size();
+    foreach (queue[i]) begin
+      if (queue[i].last) begin
+        keep = i + 1;
+        break;
+      end
+    end
+  end
+  while (queue.size() > keep) void'(queue.pop_back());
+  return shown || open;
+endfunction
 
 task automatic fuzz_abort();
   logic [31:0] ctrl;
@@ -1268,7 +1335,6 @@ task automatic fuzz_reset(string why);
   fuzz_packets.delete();
   u_mem.read_error.delete();
   u_mem.write_error.delete();
-  fuzz_lift_sources();
   fuzz_timeout_run = null;
   dsd_model_pkg::dsd_model_reset();
   dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
@@ -1409,13 +1475,17 @@ task automatic fuzz_batch(int count, bit final_batch);
   reg_write(REG_CTRL, 32'h1);
 
   // Faults that need the next job's start bit stay off the failed job and the
-  // one behind it, whose successors the sender holds back
+  // jobs behind it, whose packets are dropped once and sent again
   for (int i = 0; i < count; i++) begin
     bit faults_allowed;
     bit has_next;
+    bit near_chan_ok;
+    bit near_rx_ok;
     faults_allowed = (stall_index < 0 || i > stall_index);
     has_next = (i < count - 1) && !(mid_error && i >= write_error_at);
-    batch.push_back(fuzz_make(has_next, i == stall_index, faults_allowed, !do_abort,
+    near_chan_ok = !do_abort && (i == 0 || !batch[i-1].chan_touched);
+    near_rx_ok = !do_abort && (i == 0 || !batch[i-1].rx_touched);
+    batch.push_back(fuzz_make(has_next, i == stall_index, faults_allowed, near_chan_ok, near_rx_ok,
                               end_tlast && i == count - 1));
   end
   for (int i = 0; i < count - 1; i++) begin
@@ -1426,11 +1496,6 @@ task automatic fuzz_batch(int count, bit final_batch);
   if (do_write_error && batch[write_error_at].stall_unit < 0) begin
     u_mem.write_error[u_mem.writes_started+write_error_at] = rng.chance(50) ? 2'b10 : 2'b11;
     fuzz_note(mid_error ? "status_write_error_mid" : "status_write_error");
-    if (mid_error) begin
-      batch[write_error_at].lift_sources = 1;
-      batch[write_error_at+1].hold_sources = 1;
-      fuzz_lift_run = batch[write_error_at];
-    end
   end
   if (do_fetch_error) begin
     u_mem.read_error[u_mem.reads_started+rng.range(0, count-1)] = rng.chance(50) ? 2'b10 : 2'b11;
@@ -1492,7 +1557,6 @@ task automatic fuzz_batch(int count, bit final_batch);
   end
   u_mem.read_error.delete();
   u_mem.write_error.delete();
-  fuzz_lift_sources();
   fuzz_timeout_run = null;
 endtask
 
@@ -1546,9 +1610,14 @@ task automatic test_fuzz(int default_jobs);
            fuzz_intf_drawn, fuzz_intf_checked, fuzz_reset_cut, fuzz_packet_only, $sformatf(
            "abandoned=%0d rule_only=%0d failed=%0d llrs=%0d", fuzz_abandoned, fuzz_rule_only,
            fuzz_failed_runs, fuzz_llrs_compared));
+  $display("RESULT fuzz_resent jobs=%0d framing_error=%0d", fuzz_resent, fuzz_resent_framing);
   foreach (fuzz_events[name]) $display("fuzz event %s: %0d", name, fuzz_events[name]);
   if (fuzz_hangs != 0) fail($sformatf("%0d hangs", fuzz_hangs));
   if (fuzz_unflagged != 0) fail($sformatf("%0d unflagged corrupted LLRs", fuzz_unflagged));
+  if (fuzz_resent_framing != 0) begin
+    fail($sformatf("%0d jobs sent again after a failed status write ended as FRAMING_ERROR",
+                   fuzz_resent_framing));
+  end
   if (total >= 150 && 4 * fuzz_intf_drawn < fuzz_drawn) begin
     fail($sformatf("only %0d of %0d jobs drawn in interference mode", fuzz_intf_drawn, fuzz_drawn));
   end
@@ -1567,7 +1636,10 @@ task automatic test_fuzz(int default_jobs);
         "failed_status_write_checked",
         "reset_cut_partial",
         "tail_during_traffic",
-        "reserved_bits"
+        "reserved_bits",
+        "stale_age32767",
+        "stale_age32768",
+        "stale_age_other"
     };
     foreach (needed[n]) if (fuzz_count(needed[n]) == 0) fail({"fuzz never drew ", needed[n]});
     if (fuzz_count_part("lost_tlast_end") == 0) fail("fuzz never drew a lost TLAST at a batch end");
@@ -1635,6 +1707,7 @@ task automatic test_fuzz(int default_jobs);
     if (fuzz_count("chan_header_set") == 0 || fuzz_count("chan_header_clear") == 0) begin
       fail("fuzz never drew a header bit error of both kinds");
     end
+    if (fuzz_count("stale_age1") == 0) fail("fuzz never drew a stale packet 1 job old");
     foreach (fields[f])
     if (fuzz_count({"desc_", fields[f]}) == 0) fail({"fuzz never drew desc_", fields[f]});
     foreach (data[d]) if (fuzz_count_part(data[d]) == 0) fail({"fuzz never drew data ", data[d]});

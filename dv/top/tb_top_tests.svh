@@ -1015,6 +1015,7 @@ endtask
 `include "tb_top_health.svh"
 `include "tb_top_lead.svh"
 `include "tb_top_fuzz.svh"
+`include "tb_top_release.svh"
 `include "tb_top_regs.svh"
 `include "tb_top_intf.svh"
 
@@ -1063,6 +1064,10 @@ task automatic run_test(string name);
     "lead_timeout_stale": `TB_TOP_TEST(3, test_lead_timeout_stale());
     "fuzz": `TB_TOP_TEST(4, test_fuzz(2000));
     "fuzz_quick": `TB_TOP_TEST(4, test_fuzz(150));
+    "stale_age": `TB_TOP_TEST(4, test_stale_age());
+    "stale_left": `TB_TOP_TEST(4, test_stale_left());
+    "seq_next": `TB_TOP_TEST(4, test_seq_next());
+    "write_error_held": `TB_TOP_TEST(4, test_write_error_held());
     "reg_meet": `TB_TOP_TEST(7, test_reg_meet());
     "ring_change": `TB_TOP_TEST(7, test_ring_change());
     "intf_basic": `TB_TOP_TEST(5, test_intf_basic());

@@ -445,7 +445,8 @@ class JobModel {
   void push_rx(const uint32_t data[4], bool last, uint32_t user);
   void input_timeout(int job);
   // Drops every beat that no completed job took, as the block does after a
-  // failed status write; returns the number of jobs completed
+  // failed status write; returns the number of jobs completed. It does not run
+  // the jobs first, because the beats may decide a job that never ran.
   int discard_input();
   int run();
   int jobs() const { return int(jobs_.size()); }

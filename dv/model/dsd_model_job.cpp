@@ -560,7 +560,6 @@ int JobModel::run() {
 }
 
 int JobModel::discard_input() {
-  run();
   chan_pos_ = chan_.size();
   rx_pos_ = rx_.size();
   return completed_;

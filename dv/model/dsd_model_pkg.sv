@@ -81,8 +81,9 @@ package dsd_model_pkg;
   );
   import "DPI-C" function void dsd_model_input_timeout(input int job);
   import "DPI-C" function int dsd_model_run();
-  // Drops every beat pushed so far that no completed job took, as the block does once
-  // its table is empty after a failed status write; returns the jobs completed
+  // Drops every beat pushed so far that no job completed by the last dsd_model_run took,
+  // as the block does once its table is empty after a failed status write; returns the
+  // jobs completed
   import "DPI-C" function int dsd_model_discard_input();
 
   // Returns 0 until the job completes, then one bit per status code a legal timing can give

@@ -761,8 +761,11 @@ void test_budgets(std::mt19937& rng) {
   }
   std::printf("budgets: %d runs within T1 + T2\n", runs);
 
-  // The chapter's defaults: a resume after 20 visits spends 4 and leaves 8 for stage 2
-  {
+  // The chapter's defaults: a resume after 20 visits spends 4 and leaves 8 for
+  // stage 2. Stage 2 takes min(b_i, Q) candidates of a level, so with both
+  // desired levels QPSK it has only 2·2 + 2·1 = 6 visits of work, and the 8 of
+  // the chapter's figure need 16-QAM on at least one of them.
+  for (int desired : {1, 0}) {
     int cand[2] = {0x3, 0x6};
     Task t = interference_task(rng, 4, 2, cand, 1);
     t.t1 = 20;
@@ -770,13 +773,21 @@ void test_budgets(std::mt19937& rng) {
     t.cap = 32;
     t.lmax = 65535;
     for (int k = 0; k < 4; k++) t.weight[k] = 1;
+    for (int k = 0; k < 2; k++) {
+      t.level_mod[k] = desired;
+      t.alphabet[k] = 1 << desired;
+      t.factor[k] = consistent_factor(desired, t.weight[k]);
+    }
     t.run = kRunResume;
     t.alphabet[2] = 1;
     t.alphabet[3] = 2;
     t.visits_start = 20;
     SearchTrace tr;
     Result r = engine(t, &tr);
-    check(tr.s1_visits == 4 && tr.s2_visits == 8 && r.visits == 32, "resume at the defaults: 4 visits then 8");
+    int stage2 = desired == 1 ? 8 : 6;
+    check(tr.s1_visits == 4 && tr.s2_visits == stage2 && r.visits == 24 + stage2,
+          "resume at the defaults: 4 visits then " + std::to_string(stage2) + ", got " +
+              std::to_string(tr.s1_visits) + " then " + std::to_string(tr.s2_visits));
   }
 }
 

@@ -921,9 +921,14 @@ void test_discard(std::mt19937& rng) {
     feed(m, first);
     feed(m, later);
     feed(m, s0.chan, s0.rx);
-    // the held first beat of the later job's sample packet, and the rest as the host completes it
-    feed(m, std::vector<StreamBeat>(), s1.rx);
-    check(m.discard_input() == 1, "discard: the first job alone completed");
+    // the held first beat of the later job's packets when the table empties,
+    // then the rest as the host completes them, which would complete that job
+    feed(m, std::vector<StreamBeat>(s1.chan.begin(), s1.chan.begin() + 1),
+         std::vector<StreamBeat>(s1.rx.begin(), s1.rx.begin() + 1));
+    check(m.run() == 1, "discard: the first job alone ran");
+    feed(m, std::vector<StreamBeat>(s1.chan.begin() + 1, s1.chan.end()),
+         std::vector<StreamBeat>(s1.rx.begin() + 1, s1.rx.end()));
+    check(m.discard_input() == 1, "discard: a job completed from dropped beats");
     first.words(w);
     check(m.insert_desc(1, w), "discard: re-run ahead of the pending job");
     Stimulus again = make_job(first, rng, 1000.0, 0.0, 50);

@@ -91,28 +91,37 @@ that arrived before it, which a time-out breaks, so a time-out that was due
 but not yet reached at the reset would be missing from the prediction.
 
 A status write that receives SLVERR or DECERR is checked on the record it
-carried and on the job's packet. The job behind it in the table finishes its
-packet without a status write, and that packet is checked against the model.
-After the restart both jobs run again from RING_HEAD. The testbench holds the
-later jobs' packets back from the moment it plans the error, sends the two
-jobs' packets again ahead of them, and gives the model the two jobs again in
-the same place. When a later job's beat is already shown on a stream, the
-resent packets go behind it, because a sender must not take it back, and the
-model predicts what follows from the beats that the block took.
+carried and on the job's packet. The jobs behind it in the table finish their
+packets without a status write, and those packets are checked against the
+model. The sender keeps sending the later jobs' packets, so the first beat of
+the next one is often held when the table empties. The host then follows the
+interface chapter ("Errors"). It waits until the table is empty, completes the
+packet it had started on each stream (a beat on show or a packet whose start
+the block took) and sends nothing else, which the block takes and drops. It
+then tells the model to drop every beat that no completed job took, writes
+CTRL.ENABLE = 1 and sends the packets of every job from RING_HEAD on again. The
+model gets the jobs that ran again in the same place. A job sent again that
+ends as FRAMING_ERROR without a framing fault of its own fails the run, and
+``make fuzz`` reports their number.
 
 The last job of a batch can lose TLAST with no job behind it. The time-out
 then ends the job, and the testbench declares the time-out to the model when
 its own count of idle cycles at the ports, kept by the interface chapter's
 rule, reaches INPUT_TIMEOUT, as for a stalled stream.
 
+Stale packets are drawn 1, 32,767 or 32,768 jobs old, or at a random age from
+2 to 65,500, on both streams, ahead of a job's own packet or in its place.
+A packet one job old carries the previous job's number, so it is drawn only
+where the previous job of the batch has no fault on that stream and the batch
+has no abort. Otherwise that job could still be looking for its own packet and
+take it. A copy of the packet one job ahead ends the job as FRAMING_ERROR, and
+a copy of the packet two jobs ahead is stale.
+
 Some combinations are not drawn, because the testbench could not predict them
-from the stimulus alone. The failed job and the one behind it take no fault
+from the stimulus alone. The failed job and the jobs behind it take no fault
 that needs the next job's start bit, and that batch has no newer packet and
 no stall. A lost TLAST at the end of a batch comes without an abort or a
-status-write error in the batch. A stale packet at the half-range boundary
-goes only to a job with a single fault and no newer packet, because a job that
-ends early on its other stream would leave that packet to the next job, for
-which it is newer.
+status-write error in the batch.
 
 Targets
 -------
@@ -240,8 +249,6 @@ Point                       Observed (checker: expression)                      
 ``stall_axi_ar``,           top: ARVALID, AWVALID and WVALID of the AXI4 master   ``plain_random``
 ``stall_axi_aw``,           held while the memory's READY is low (50 % stalls)
 ``stall_axi_w``
-``stall_axi_r``,            top: RVALID and BVALID held while the block's READY   none, see below
-``stall_axi_b``             is low
 ``stall_chan``,             top: TVALID held while TREADY is low on the channel,  ``smoke``,
 ``stall_rx``,               sample and LLR streams                                ``plain_random``
 ``stall_llr``
@@ -258,10 +265,7 @@ Point                       Observed (checker: expression)                      
                             climb reads it                                        ``engine``
 =========================== ===================================================== ========================
 
-The block holds RREADY and BREADY of its AXI4 master high outside reset in
-every top-level test, so ``stall_axi_r`` and ``stall_axi_b`` are counted but
-listed for no test. The stimulus can reach them only if the block ever drops
-those READYs. The last two rows belong to the engine's stage-1 rule and are
+The last two rows belong to the engine's stage-1 rule and are
 added to the engine's checker with it, so no test lists them yet.
 
 ``intf_abort_full`` checks the parked and held REs at the abort exactly. The
@@ -280,6 +284,21 @@ range. In ``make test`` (seed 1) the packet holds 137 REs, 24 voters are
 parked and none is held. No RE can be held at a quiet abort, because a held
 RE's window is older and fully admitted, so the held count is checked against
 zero here, and ``held_released`` shows REs being held during the run.
+
+Cover points not required
+-------------------------
+
+These points are declared and counted in every top-level test, but no test
+requires them.
+
+=========================== ===================================================== ========================
+Point                       Observed (checker: expression)                        Reason
+=========================== ===================================================== ========================
+``stall_axi_r``,            top: RVALID and BVALID held while the block's READY   The block holds RREADY
+``stall_axi_b``             is low                                                and BREADY high outside
+                                                                                  reset, so no stimulus
+                                                                                  can reach them.
+=========================== ===================================================== ========================
 
 Directed cases
 --------------
@@ -316,6 +335,20 @@ lost TLAST, extra start bit                 ``lost_tlast``, ``input_buf``
 lost TLAST with no job behind it            ``fuzz``, ``fuzz_quick``
 legal interference jobs among random faults ``fuzz``, ``fuzz_quick``
 lost packet on either stream                ``lost_packet``, ``input_buf``
+stale packets 1, 32,767 and 32,768 jobs old ``stale_age``, ``fuzz``
+on both streams, STALE_PACKETS exact
+job ended early on one stream, its own      ``stale_left``
+packet on the other stream and one 32,767
+jobs older left to the next job (32,768
+old there), five jobs after it, on both
+streams
+packet with SEQ + 1 (FRAMING_ERROR, taken   ``seq_next``
+by the next job) and SEQ + 2 (stale) on
+both streams
+failed status write with the next job's     ``write_error_held``, ``fuzz``
+start beat held, the rest of its packet
+dropped and every job from RING_HEAD sent
+again, all with OK and no stale count
 input time-out                              ``input_timeout``, ``input_buf``
 abort with every reorder entry in use       ``abort_full``, ``rob``
 abort closing with an empty beat            ``abort_closed``, ``packer``

@@ -49,17 +49,27 @@ def read_exclusions(path):
 
 
 def required_cover_points(path):
-    """Names in the first column of the tables under 'Cover points', in double backquotes."""
+    """Names in the first column of the tables under 'Cover points', in double backquotes.
+
+    A cell can list several names, each on a line of its own and ended by a comma."""
     names = []
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().splitlines()
     inside = False
+    rules = 0
     for index, line in enumerate(lines):
         if index + 1 < len(lines) and set(lines[index + 1]) == {"-"} and len(lines[index + 1]) >= len(line) > 0:
             inside = line.strip() == "Cover points"
+            rules = 0
             continue
-        if inside:
-            match = re.match(r"^``([A-Za-z_][\w.]*)``\s", line)
+        if not inside:
+            continue
+        if line.startswith("=="):
+            rules += 1
+            continue
+        # the body of a table lies between its second and third rule
+        if rules % 3 == 2:
+            match = re.match(r"^``([A-Za-z_][\w.]*)``(?=[\s,]|$)", line)
             if match:
                 names.append(match.group(1))
     return names

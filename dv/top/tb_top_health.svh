@@ -522,11 +522,12 @@ task automatic health_bus_errors();
   if (!seen) fail("no BUS_ERROR interrupt after a failed status write");
   health_add(HEALTH_JOBS_BY_CODE + STATUS_BUS_ERROR, 1, 1);
   wait_cycles(100);
+  // until CTRL.ENABLE = 1 the block drops every beat, so the packets go after it
+  reg_write(REG_CTRL, 32'h1);
   foreach (job_d.chan_pkt[i]) u_chan.push(job_d.chan_pkt[i]);
   foreach (job_d.rx_pkt[i]) u_rx.push(job_d.rx_pkt[i]);
   health_push_desc(job_d);
   health_push_packets(job_d);
-  reg_write(REG_CTRL, 32'h1);
   health_run();
 endtask
 

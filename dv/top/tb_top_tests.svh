@@ -770,9 +770,10 @@ task automatic test_bus_error();
   wait_cycles(100);
   reg_expect(REG_STATUS, 32'h2, 32'h2, "HALTED after a failed status write");
   reg_expect(REG_RING_HEAD, 32'hFFFF, 32'(job_d.ring_index), "RING_HEAD on the failed job");
+  // until CTRL.ENABLE = 1 the block drops every beat, so the packets go after it
+  reg_write(REG_CTRL, 32'h1);
   foreach (job_d.chan_pkt[i]) u_chan.push(job_d.chan_pkt[i]);
   foreach (job_d.rx_pkt[i]) u_rx.push(job_d.rx_pkt[i]);
-  reg_write(REG_CTRL, 32'h1);
   run_until_done();
   check_jobs();
   expect_irq((1 << IRQ_JOB_DONE) | (1 << IRQ_BUS_ERROR), 0);

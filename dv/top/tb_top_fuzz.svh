@@ -608,7 +608,8 @@ function automatic void fuzz_newer(fuzz_run batch[$], int j, bit chan);
   int d;
   d = rng.range(1, 2);
   if (j + d >= batch.size()) return;
-  for (int i = j; i <= j + d; i++) begin
+  // a job before it that still looks for its own packet would meet the copy first
+  for (int i = (j > 0) ? j - 1 : j; i <= j + d; i++) begin
     if (chan ? batch[i].chan_touched : batch[i].rx_touched) return;
   end
   for (int i = j; i <= j + d; i++) begin

@@ -352,6 +352,12 @@ module tb_dsd_model;
     void'(dsd_model_health(0, -1, 12, low, high));
     expect_equal(low, 1, "JOBS_BY_CODE[OK] of the first job");
     expect_equal(dsd_model_health(2, -1, 0, low, high), 0, "health of no third job");
+    void'(dsd_model_health(0, -1, 30, low, high));
+    expect_equal(high, 0, "STALE_PACKETS of the first job");
+
+    // a held start beat dropped after a failed status write
+    dsd_model_push_rx(data, 1'b0, {16'h1236, 1'b1});
+    expect_equal(dsd_model_discard_input(), 2, "jobs completed at the drop");
   endtask
 
   // One NI = 1 job whose interferer column is zero: every level is dropped, the window

@@ -41,5 +41,21 @@ for seed in 1 2 3 4 5 6 7 8; do
   grep '^QR weights' "$build/qr_seed$seed.log" | sed "s/^/seed $seed: /"
 done
 
+# The groups that draw random cases and run in seconds, on nine more seeds. The
+# searches against exhaustive and second implementations and the interference
+# group take minutes each, so they run on seed 1 only.
+quick=records,first_descent,stage2,llr,qr_float,qr_extremes,determinism,jobs,health,lookahead
+printf '%s\n' 2 3 4 5 6 7 8 9 10 | xargs -P 3 -I{} sh -c \
+  "'$build/test_model' +seed={} +only=$quick > '$build/quick_seed{}.log' 2>&1" || true
+failed=0
+for seed in 2 3 4 5 6 7 8 9 10; do
+  grep -q '^TEST PASSED$' "$build/quick_seed$seed.log" && continue
+  grep '^FAIL' "$build/quick_seed$seed.log" | sed "s/^/seed $seed: /" || true
+  echo "model self-test failed on seed $seed"
+  failed=1
+done
+[ "$failed" -eq 0 ] || exit 1
+echo "self-test groups $quick passed on seeds 2 to 10"
+
 python3 dv/model/test/check_constellation.py "$build/test_model"
 echo "TEST PASSED"

@@ -300,6 +300,7 @@ void measure_order_excess(std::mt19937& rng) {
     double worst_per_weight = 0;
     int inverted = 0;
     int levels = 0;
+    int beyond_bound = 0;
     for (int n = 0; n < count; n++) {
       int weight = 1 + int(rng() % 65535);
       int factor = consistent_factor(mod, weight);
@@ -328,11 +329,15 @@ void measure_order_excess(std::mt19937& rng) {
         worst_weight = weight;
       }
       worst_per_weight = std::max(worst_per_weight, excess / 64.0 / (weight / 128.0));
+      // The increment itself is a whole number of 1/64 LLR, so one step of excess
+      // is possible at any weight, and it dominates below w = 0.4
+      if (excess > 1 && (excess - 1) / 64.0 > 0.04 * (weight / 128.0)) beyond_bound++;
     }
     std::printf("order against value at mod %d: %d leaf levels, %d with a better later sibling, worst %.3f LLR "
                 "(w = %.2f), worst %.4f w\n",
                 mod, levels, inverted, worst / 64.0, worst_weight / 128.0, worst_per_weight);
-    check(worst_per_weight <= 0.04, "order against value: a visited leaf more than 0.04 w above its best sibling");
+    check(beyond_bound == 0, "order against value: " + std::to_string(beyond_bound) +
+                                 " visited leaves more than 0.04 w + 1/64 LLR above their best sibling");
   }
 }
 

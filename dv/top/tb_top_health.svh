@@ -597,8 +597,12 @@ task automatic health_abort();
              exact, erased);
   end
 
-  // Packets that never started wait at the sources and are dropped as stale
+  // Packets that never started wait at the sources and are dropped as stale.
+  // B's start beat may already be held in the block, and it then counts as
+  // stale there with the rest of B's packet, so the model gets it first.
   health_new_sequence();
+  if (u_chan.queue.size() + 1 == job_b.chan_pkt.size()) health_push_chan(job_b.chan_pkt[0]);
+  if (u_rx.queue.size() + 1 == job_b.rx_pkt.size()) health_push_rx(job_b.rx_pkt[0]);
   foreach (u_chan.queue[i]) health_push_chan(u_chan.queue[i]);
   foreach (u_rx.queue[i]) health_push_rx(u_rx.queue[i]);
   health_submit(plain_job(4, 1, 2, 1, 25.0));

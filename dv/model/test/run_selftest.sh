@@ -32,7 +32,7 @@ if [ "$status" -ne 0 ] || ! grep -q '^TEST PASSED$' "$build/selftest.log"; then
 fi
 
 # The QR comparison with floating point on more seeds than the full run
-for seed in 1 2 3 4 5 6 7 8; do
+for seed in 1 2 3 4 5 6 7 8 9 10; do
   if ! "$build/test_model" --qr-float +seed=$seed > "$build/qr_seed$seed.log"; then
     grep -v '^TEST PASSED$' "$build/qr_seed$seed.log" || true
     echo "QR comparison failed on seed $seed"

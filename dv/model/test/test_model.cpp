@@ -810,9 +810,16 @@ struct FloatQr {
   std::complex<double> hs[kNumRx][kMaxLayers];
   double margin = 1e9;  // smallest relative gap of a pivot choice
   double reach[kMaxLayers] = {};  // S_k / d_k of the QR chapter, "Precision"
+  // With a given order: how far each given pivot lies above the smallest
+  // candidate, relatively, and S / d of both
+  bool order_legal = true;
+  double excess[kMaxLayers] = {};
+  double pair_reach[kMaxLayers] = {};
 };
 
-FloatQr float_qr(const Group& g, const JobCfg& cfg) {
+// The LDL in floating point, pivoting on the smallest candidate, or in the
+// order given
+FloatQr float_qr(const Group& g, const JobCfg& cfg, const int* order = nullptr) {
   static const double alpha[4] = {1 / std::sqrt(2.0), 1 / std::sqrt(10.0), 1 / std::sqrt(42.0), 1 / std::sqrt(170.0)};
   FloatQr f;
   int n = cfg.nt;
@@ -830,12 +837,33 @@ FloatQr float_qr(const Group& g, const JobCfg& cfg) {
     }
   bool in_set[kMaxLayers] = {};
   for (int l = 0; l < n; l++) in_set[l] = true;
+  // S / d of a column still in play after k levels
+  auto reach_of = [&](int k, int l) {
+    std::complex<double> x[kMaxLayers];
+    double sum = 0;
+    for (int j = k - 1; j >= 0; j--) {
+      x[j] = f.u[j][l];
+      for (int i = j + 1; i < k; i++) x[j] -= f.u[j][f.perm[i]] * x[i];
+      sum += f.d[j] * std::norm(x[j]);
+    }
+    return sum / G[l][l].real();
+  };
   for (int k = 0; k < n; k++) {
     int p = -1;
     for (int l = 0; l < n; l++) {
       if (!in_set[l] || (cfg.order_modified && k < cfg.ns && l >= cfg.ns)) continue;
       if (p >= 0) f.margin = std::min(f.margin, std::fabs(G[l][l].real() - G[p][p].real()) / G[p][p].real());
       if (p < 0 || G[l][l].real() < G[p][p].real()) p = l;
+    }
+    if (order) {
+      int given = order[k];
+      bool allowed = given >= 0 && given < n && in_set[given] && !(cfg.order_modified && k < cfg.ns && given >= cfg.ns);
+      f.order_legal &= allowed;
+      if (allowed) {
+        f.excess[k] = (G[given][given].real() - G[p][p].real()) / G[p][p].real();
+        f.pair_reach[k] = reach_of(k, given) + reach_of(k, p);
+        p = given;
+      }
     }
     f.perm[k] = p;
     in_set[p] = false;
@@ -868,6 +896,7 @@ constexpr double kRecipError = 3.0 / 32768;
 void test_qr_against_float(std::mt19937& rng) {
   std::normal_distribution<double> gauss(0.0, 1.0);
   int compared = 0;
+  int order_swaps = 0;
   double worst_w = 0;
   double worst_f = 0;
   double worst_r = 0;
@@ -905,8 +934,23 @@ void test_qr_against_float(std::mt19937& rng) {
     compared++;
     bool same_perm = true;
     for (int k = 0; k < cfg.nt; k++) same_perm &= o.perm[k] == f.perm[k];
-    check(same_perm, id + ": level order differs from floating point");
-    if (!same_perm) continue;
+
+    // Each pivot value carries the error bound of the QR chapter ("Precision"),
+    // so the block may take a candidate whose floating-point value lies above
+    // the smallest by up to the sum of both bounds. The rest is then compared
+    // with floating point in the block's order.
+    if (!same_perm) {
+      FloatQr given = float_qr(g, cfg, o.perm);
+      bool explained = given.order_legal;
+      for (int k = 0; k < cfg.nt; k++) {
+        double spread = kRecipError * given.pair_reach[k];
+        explained &= given.excess[k] <= 2 * 2e-2 + spread * (1 + spread);
+      }
+      check(explained, id + ": level order differs from floating point by more than the pivots' error bound");
+      if (!explained) continue;
+      order_swaps++;
+      f = given;
+    }
     for (int k = 0; k < cfg.nt; k++) {
       double w = f.d[k] / double(g.sigma2) * 128;
       if (w < 65000) {
@@ -978,7 +1022,8 @@ void test_qr_against_float(std::mt19937& rng) {
   std::printf("QR against floating point: %d groups, worst relative error weight %.2e, factor %.2e, rbar %.2e, "
               "ybar %.2e\n",
               compared, worst_w, worst_f, worst_r, worst_y);
-  std::printf("QR weights: largest S/d %.0f, worst error %.2f of the bound\n", worst_reach, worst_w_over);
+  std::printf("QR weights: largest S/d %.0f, worst error %.2f of the bound, %d groups in another order\n",
+              worst_reach, worst_w_over, order_swaps);
 }
 
 void test_determinism(std::mt19937& rng) {

@@ -447,7 +447,9 @@ down to 33 MB, which still had not compiled after 13 minutes of processor time
 without optimization, so the coverage run builds the top-level testbench once per
 test group (``TEST_GROUP``, set by the ``TB_TOP_TEST`` arms of ``run_test`` in
 ``dv/top/tb_top_tests.svh``) instead of once for every test. The largest group
-is ``fuzz`` alone. ``make test`` builds every test in one testbench, as
+is ``fuzz`` with the sequence and restart tests (``stale_age``,
+``stale_left``, ``seq_next`` and ``write_error_held``), which use its host and
+checks. ``make test`` builds every test in one testbench, as
 ``TEST_GROUP`` is -1 by default. The build also passes ``-fno-gate``, because
 Verilator's gate optimization took most of the conversion time, and compiles
 the generated C++ without optimization.

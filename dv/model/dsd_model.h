@@ -444,10 +444,11 @@ class JobModel {
   void push_chan(const uint32_t data[4], bool last, uint32_t user);
   void push_rx(const uint32_t data[4], bool last, uint32_t user);
   void input_timeout(int job);
-  // Drops every beat that no completed job took, as the block does after a
-  // failed status write; returns the number of jobs completed. It does not run
-  // the jobs first, because the beats may decide a job that never ran.
-  int discard_input();
+  // Drops every beat that the first `ran` jobs did not take, as the block does
+  // after a failed status write, and takes back the completion of later jobs,
+  // whose beats the block dropped; returns the jobs completed, or -1 when
+  // fewer than `ran` had completed
+  int discard_input(int ran);
   int run();
   int jobs() const { return int(jobs_.size()); }
   const JobResult& result(int job) const { return jobs_.at(size_t(job)).result; }

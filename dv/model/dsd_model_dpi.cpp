@@ -155,7 +155,7 @@ void dsd_model_input_timeout(int job) { job_model().input_timeout(job); }
 
 int dsd_model_run() { return job_model().run(); }
 
-int dsd_model_discard_input() { return job_model().discard_input(); }
+int dsd_model_discard_input(int ran) { return job_model().discard_input(ran); }
 
 int dsd_model_job_status(int job, svBitVecVal* status) {
   clear_output(status, 128);

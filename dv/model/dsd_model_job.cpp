@@ -559,7 +559,10 @@ int JobModel::run() {
   return completed_;
 }
 
-int JobModel::discard_input() {
+int JobModel::discard_input(int ran) {
+  if (ran < 0 || ran > completed_) return -1;
+  for (int job = ran; job < completed_; job++) jobs_[size_t(job)].result = JobResult();
+  completed_ = ran;
   chan_pos_ = chan_.size();
   rx_pos_ = rx_.size();
   return completed_;

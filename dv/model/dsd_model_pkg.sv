@@ -81,10 +81,10 @@ package dsd_model_pkg;
   );
   import "DPI-C" function void dsd_model_input_timeout(input int job);
   import "DPI-C" function int dsd_model_run();
-  // Drops every beat pushed so far that no job completed by the last dsd_model_run took,
-  // as the block does once its table is empty after a failed status write; returns the
-  // jobs completed
-  import "DPI-C" function int dsd_model_discard_input();
+  // Drops every beat pushed so far that the first `ran` jobs did not take, as the block
+  // does after a failed status write, and takes back the completion of later jobs;
+  // returns the jobs completed, or -1 when fewer than `ran` had completed
+  import "DPI-C" function int dsd_model_discard_input(input int ran);
 
   // Returns 0 until the job completes, then one bit per status code a legal timing can give
   import "DPI-C" function int dsd_model_job_status(

@@ -357,7 +357,7 @@ module tb_dsd_model;
 
     // a held start beat dropped after a failed status write
     dsd_model_push_rx(data, 1'b0, {16'h1236, 1'b1});
-    expect_equal(dsd_model_discard_input(), 2, "jobs completed at the drop");
+    expect_equal(dsd_model_discard_input(2), 2, "jobs completed at the drop");
   endtask
 
   // One NI = 1 job whose interferer column is zero: every level is dropped, the window

@@ -947,7 +947,9 @@ void test_discard(std::mt19937& rng) {
     check(m.run() == 1, "discard: the first job alone ran");
     feed(m, std::vector<StreamBeat>(s1.chan.begin() + 1, s1.chan.end()),
          std::vector<StreamBeat>(s1.rx.begin() + 1, s1.rx.end()));
-    check(m.discard_input() == 1, "discard: a job completed from dropped beats");
+    check(m.run() == 2, "discard: the dropped beats complete the later job");
+    check(m.discard_input(3) == -1, "discard: more jobs ran than completed");
+    check(m.discard_input(1) == 1 && !m.result(1).done, "discard: the later job taken back");
     first.words(w);
     check(m.insert_desc(1, w), "discard: re-run ahead of the pending job");
     Stimulus again = make_job(first, rng, 1000.0, 0.0, 50);

@@ -41,6 +41,9 @@ class fuzz_run;
   bit chan_touched;
   bit rx_touched;
   bit resent;
+  // the job looks past its own packet for the next start bit on that stream
+  bit waits_chan;
+  bit waits_rx;
   int stall_unit = -1;
   bit timeout_declared;
   bit timeout_end;
@@ -488,7 +491,7 @@ endfunction
 // A fault on one input packet of the job. Faults that leave the job waiting
 // for a later start bit are drawn only when a later job of the batch follows.
 function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, bit near_ok,
-                                          int forced = -1);
+                                          bit keep_start, int forced = -1);
   tb_job job;
   beat_t pkt[$];
   int size;
@@ -504,6 +507,9 @@ function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, 
   choice = (forced >= 0) ? forced : rng.range(0, has_next ? 12 : 8);
   if ((choice == 3 || choice == 7) && chan && prbs < 2) choice = 1;
   if (choice == 4 && size < 3) choice = 1;
+  // The job before waits for this packet's start beat, which must carry
+  // SEQ + 1 for it. Without it that job would drop every later packet as stale.
+  if (keep_start && (choice == 9 || choice == 11 || choice == 12)) choice = 1;
   case (choice)
     0: begin
       while (pkt.size() > k) void'(pkt.pop_back());
@@ -583,6 +589,10 @@ function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, 
   endcase
   if (chan) run.chan_touched = 1;
   else run.rx_touched = 1;
+  if (name == "lost" || name == "lost_start" || name == "stale_own") begin
+    if (chan) run.waits_chan = 1;
+    else run.waits_rx = 1;
+  end
   if (name == "stale_copy") begin
     beat_t copy[$];
     int age;
@@ -703,7 +713,8 @@ function automatic void fuzz_mark_timeout(fuzz_run run);
 endfunction
 
 function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit near_chan_ok,
-                                      bit near_rx_ok, bit end_tlast);
+                                      bit near_rx_ok, bit keep_chan_start, bit keep_rx_start,
+                                      bit end_tlast);
   fuzz_run run;
   tb_job   job;
   bit      intf_shape;
@@ -722,7 +733,7 @@ function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowe
     fuzz_note("stall");
   end else if (end_tlast) begin
     // the last job of the batch loses TLAST, so only the time-out can end it
-    fuzz_stream_fault(run, rng.chance(50), 0, 0, 10);
+    fuzz_stream_fault(run, rng.chance(50), 0, 0, 0, 10);
     run.timeout_end = 1;
   end else if (faults_allowed && rng.chance(35)) begin
     // A fault on the other stream can end this job early and leave a stale
@@ -731,8 +742,12 @@ function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowe
     bit second;
     chan   = rng.chance(50);
     second = rng.chance(15);
-    fuzz_stream_fault(run, chan, has_next, chan ? near_chan_ok : near_rx_ok);
-    if (second) fuzz_stream_fault(run, !chan, has_next, chan ? near_rx_ok : near_chan_ok);
+    fuzz_stream_fault(run, chan, has_next, chan ? near_chan_ok : near_rx_ok,
+                      chan ? keep_chan_start : keep_rx_start);
+    if (second) begin
+      fuzz_stream_fault(run, !chan, has_next, chan ? near_rx_ok : near_chan_ok,
+                        chan ? keep_rx_start : keep_chan_start);
+    end
   end
   fuzz_mark(run);
   intf_shape = job.ni > 0;
@@ -1183,6 +1198,7 @@ task automatic fuzz_rerun_after(int failed);
   int last;
   int at;
   int completed;
+  int packets;
   bit held;
   beat_t chan_again[$];
   beat_t rx_again[$];
@@ -1201,10 +1217,24 @@ task automatic fuzz_rerun_after(int failed);
   fuzz_empty_rx_taken = u_rx.accepted;
   fuzz_collect();
   void'(dsd_model_pkg::dsd_model_run());
+
+  // The block may have dropped a later job's whole packets before the host saw
+  // the table empty, and the model then completes that job from them. A job
+  // that ran sent its LLR packet, so the packets not yet checked tell which
+  // jobs ran. A rejected job sends none, and it is taken as run: the block
+  // takes or drops its packets alike, and fetches it again in either case.
+  packets = fuzz_packets.size();
+  for (int i = fuzz_next_check; i <= failed; i++) begin
+    if (dsd_model_pkg::dsd_model_out_beats(i) >= 0) packets--;
+  end
   last = failed;
   while (last + 1 < fuzz_runs.size()) begin
     bit [127:0] record;
     if (dsd_model_pkg::dsd_model_job_status(last + 1, record) == 0) break;
+    if (dsd_model_pkg::dsd_model_out_beats(last + 1) >= 0) begin
+      if (packets <= 0) break;
+      packets--;
+    end
     last++;
     fuzz_runs[last].no_status = 1;
     fuzz_runs[last].rerun = 1;
@@ -1231,10 +1261,9 @@ task automatic fuzz_rerun_after(int failed);
     @(posedge clk);
   end
   fuzz_collect();
-  completed = dsd_model_pkg::dsd_model_discard_input();
+  completed = dsd_model_pkg::dsd_model_discard_input(last + 1);
   if (completed != last + 1) begin
-    fail($sformatf("the model completed %0d jobs from input the block dropped (%0d ran)", completed,
-                   last + 1));
+    fail($sformatf("the model had not completed the %0d jobs that ran", last + 1));
   end
 
   // the model takes the runs again in the block's order
@@ -1487,6 +1516,7 @@ task automatic fuzz_batch(int count, bit final_batch);
     near_chan_ok = !do_abort && (i == 0 || !batch[i-1].chan_touched);
     near_rx_ok = !do_abort && (i == 0 || !batch[i-1].rx_touched);
     batch.push_back(fuzz_make(has_next, i == stall_index, faults_allowed, near_chan_ok, near_rx_ok,
+                              i > 0 && batch[i-1].waits_chan, i > 0 && batch[i-1].waits_rx,
                               end_tlast && i == count - 1));
   end
   for (int i = 0; i < count - 1; i++) begin

@@ -97,8 +97,11 @@ model. The sender keeps sending the later jobs' packets, so the first beat of
 the next one is often held when the table empties. The host then follows the
 interface chapter ("Errors"). It waits until the table is empty, completes the
 packet it had started on each stream (a beat on show or a packet whose start
-the block took) and sends nothing else, which the block takes and drops. It
-then tells the model to drop every beat that no completed job took, writes
+the block took) and sends nothing else, which the block takes and drops. The
+host cannot see the cycle in which the table emptied, and by then the block
+may have dropped a later job's whole packets, so the jobs that ran are told
+by their LLR packets. The model takes back any other job it completed, drops
+every beat that the jobs that ran did not take, and the host writes
 CTRL.ENABLE = 1 and sends the packets of every job from RING_HEAD on again. The
 model gets the jobs that ran again in the same place. A job sent again that
 ends as FRAMING_ERROR without a framing fault of its own fails the run, and
@@ -121,7 +124,10 @@ Some combinations are not drawn, because the testbench could not predict them
 from the stimulus alone. The failed job and the jobs behind it take no fault
 that needs the next job's start bit, and that batch has no newer packet and
 no stall. A lost TLAST at the end of a batch comes without an abort or a
-status-write error in the batch.
+status-write error in the batch. A job that looks past its own packet for the
+next start bit (its packet or start bit lost, or its own number made stale) is
+followed by a job whose packet on that stream keeps its start beat, because
+only SEQ + 1 ends the waiting job and it drops every other number as stale.
 
 Targets
 -------

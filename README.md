@@ -256,6 +256,13 @@ minutes (1,531 s) on 8 cores.
 - The fuzz test checks a job cut by a reset only on the beats that left
   before the reset, and does not draw a few fault combinations that its
   predictions cannot follow (listed in `doc/verification.rst`, "Fuzz test").
+- When two jobs in a row lose their packet (or its start bit, or its number)
+  on the same stream, the first of them finds no SEQ + 1 on that stream and
+  drops every later packet as stale, and a stream that keeps sending never
+  lets its time-out expire. The sequence rule of the interface chapter gives
+  this, and the fuzz test found it in its first run under the rule. The fuzz
+  test no longer draws the combination, and no test checks how the block
+  recovers from it.
 - `target_slot_cap` cannot put every RE at the cap: the search ends early for
   some REs even at low SNR (37,907 of 38,038 detected REs at the cap, mean
   59.98 of 60 visits).

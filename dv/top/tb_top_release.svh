@@ -38,7 +38,8 @@ function automatic void release_lose(fuzz_run run, bit chan);
 endfunction
 
 function automatic void release_submit(fuzz_run run);
-  if (run.job.chan_pkt.size() != run.chan_clean.size() || run.job.rx_pkt.size() != run.rx_clean.size()) begin
+  if (run.job.chan_pkt.size() != run.chan_clean.size() ||
+      run.job.rx_pkt.size() != run.rx_clean.size()) begin
     run.damaged = 1;
   end
   fuzz_mark(run);
@@ -97,17 +98,20 @@ task automatic release_check(int stale_low, int stale_high);
     end
   end
   reg_read(REG_COUNTER_BASE + AXIL_ADDR_W'(4 * HEALTH_STALE_PACKETS), value);
-  $display("RESULT %s stale_packets=%0d expected=%0d-%0d model=%0d-%0d resent=%0d resent_framing=%0d",
-           test_name, value, stale_low, stale_high, model_low, model_high, fuzz_resent,
-           fuzz_resent_framing);
+  $display("RESULT %s stale_packets=%0d expected=%0d-%0d model=%0d-%0d resent=%0d %s", test_name,
+           value, stale_low, stale_high, model_low, model_high, fuzz_resent,
+           $sformatf("resent_framing=%0d", fuzz_resent_framing));
   if (longint'(value) < model_low || longint'(value) > model_high) begin
-    fail($sformatf("STALE_PACKETS reads %0d, the model gives %0d to %0d", value, model_low, model_high));
+    fail($sformatf("STALE_PACKETS reads %0d, the model gives %0d to %0d", value, model_low,
+                   model_high));
   end
   if (int'(value) < stale_low || int'(value) > stale_high) begin
     fail($sformatf("STALE_PACKETS reads %0d, the stimulus holds %0d to %0d", value, stale_low,
                    stale_high));
   end
-  if (fuzz_packets.size() != 0) fail($sformatf("%0d LLR packets without a job", fuzz_packets.size()));
+  if (fuzz_packets.size() != 0) begin
+    fail($sformatf("%0d LLR packets without a job", fuzz_packets.size()));
+  end
 endtask
 
 // Stale packets 1, 32,767 and 32,768 jobs old ahead of a job's own packet, on
@@ -171,7 +175,7 @@ task automatic test_stale_left();
     foreach (stale[b]) own.push_back(stale[b]);
     if (chan) first.job.rx_pkt = own;
     else first.job.chan_pkt = own;
-    first.faults = {first.faults, chan ? " rx:late_own_then_stale32767" : " chan:late_own_then_stale32767"};
+    first.faults = {first.faults, chan ? " rx:" : " chan:", "late_own_then_stale32767"};
     release_submit(first);
     release_submit(second);
     for (int i = 0; i < 5; i++) release_submit(release_run(1 + i % 3, 1 + i % 2));
@@ -237,13 +241,16 @@ task automatic test_write_error_held();
       rx_beats += fuzz_runs[i].rx_clean.size();
     end
   end
-  $display("RESULT write_error_held ran=%0d chan_taken=%0d of %0d rx_taken=%0d of %0d", fuzz_count(
-           "status_write_error_behind") + 1, fuzz_empty_chan_taken, chan_beats, fuzz_empty_rx_taken, rx_beats);
+  $display("RESULT write_error_held ran=%0d chan_taken=%0d of %0d rx_taken=%0d of %0d",
+           fuzz_count("status_write_error_behind") + 1, fuzz_empty_chan_taken, chan_beats,
+           fuzz_empty_rx_taken, rx_beats);
   if (fuzz_empty_chan_taken < 0) fail("no failed status write was served");
   else if (fuzz_empty_chan_taken + fuzz_empty_rx_taken <= chan_beats + rx_beats) begin
     fail("no beat of a later job was held when the table emptied, so the case was not reached");
   end
-  if (fuzz_count("status_write_error_behind") == 0) fail("no job ran behind the failed status write");
+  if (fuzz_count("status_write_error_behind") == 0) begin
+    fail("no job ran behind the failed status write");
+  end
   if (fuzz_resent == 0) fail("no job was sent again");
   release_check(0, 0);
 endtask

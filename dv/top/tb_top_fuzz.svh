@@ -1220,12 +1220,15 @@ task automatic fuzz_rerun_after(int failed);
 
   // The block may have dropped a later job's whole packets before the host saw
   // the table empty, and the model then completes that job from them. A job
-  // that ran sent its LLR packet, so the packets not yet checked tell which
-  // jobs ran. A rejected job sends none, and it is taken as run: the block
-  // takes or drops its packets alike, and fetches it again in either case.
+  // that ran sent its LLR packet, so the packets left once the runs up to the
+  // failed one are checked tell which jobs ran. A rejected job sends none, and
+  // it is taken as run: the block takes or drops its packets alike, and
+  // fetches it again in either case.
+  fuzz_progress(0);
   packets = fuzz_packets.size();
-  for (int i = fuzz_next_check; i <= failed; i++) begin
-    if (dsd_model_pkg::dsd_model_out_beats(i) >= 0) packets--;
+  if (fuzz_next_check != failed + 1) begin
+    fail($sformatf("runs up to the failed status write not checked (%0d of %0d)", fuzz_next_check,
+                   failed + 1));
   end
   last = failed;
   while (last + 1 < fuzz_runs.size()) begin

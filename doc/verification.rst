@@ -100,7 +100,7 @@ packet it had started on each stream (a beat on show or a packet whose start
 the block took) and sends nothing else, which the block takes and drops. The
 host cannot see the cycle in which the table emptied, and by then the block
 may have dropped a later job's whole packets, so the jobs that ran are told
-by their LLR packets. The model takes back any other job it completed, drops
+by the LLR packets left once every run up to the failed one is checked. The model takes back any other job it completed, drops
 every beat that the jobs that ran did not take, and the host writes
 CTRL.ENABLE = 1 and sends the packets of every job from RING_HEAD on again. The
 model gets the jobs that ran again in the same place. A job sent again that

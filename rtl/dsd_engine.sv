@@ -229,6 +229,15 @@ module dsd_engine
   logic [Q_MAX-1:0][ORDER_ERR_W-1:0] flip_order_err;
   logic [1:0][ORDER_ERR_W-1:0] flip_order_err_hat;
   logic [Q_MAX-1:0][VALUE_W-1:0] flip_value;
+  ctx_t view_ctx;
+  frontier_t view_fill;
+  logic view_update;
+  logic [LEVEL_W-1:0] view_level;
+  mod_e view_mod;
+  frontier_t view_front;
+  view_t view;
+  point_t [MAX_LAYERS-1:0] head_x;
+  logic [MAX_LAYERS-1:0][1:0][COORD_W-1:0] head_coord;
 
   always_comb begin
     ctx_t c;
@@ -341,6 +350,10 @@ module dsd_engine
         && ((stage_ctx[0].state == CTX_SEARCH) || (stage_ctx[0].state == CTX_PREP));
     issue_side.sibling.weighted = sibling_weighted;
     issue_side.sibling.base = sibling_base;
+    issue_side.front = view_front;
+    issue_side.view = view;
+    issue_side.head_x = head_x;
+    issue_side.head_coord = head_coord;
     if (prep_build) begin
       issue_side.prep_build = 1'b1;
       issue_side.map_product = map_product;
@@ -388,9 +401,63 @@ module dsd_engine
     side_d[1] = issue_side;
   end
 
+  // What the later stages of this pass read of the enumerators, taken here from the
+  // record as it arrived: the head of every level, and the enumerators of the level that
+  // issues. Only the order terms filled above change them in this stage. After a load
+  // they are stale, but an entry pass reads none of them.
+
+  always_comb begin
+    view_ctx = stage_ctx[0];
+    view_fill = enum_get(stage_ctx[0], fill_level, side_q[0].entry_mod);
+    view_fill.order_re = order_fill[0];
+    view_fill.order_im = order_fill[1];
+    if (issue_valid && (side_q[0].action == ACT_ENTER)) begin
+      view_ctx.front[fill_level].order_re = order_fill[0];
+      view_ctx.front[fill_level].order_im = order_fill[1];
+    end
+    view_update = (stage_ctx[0].state == CTX_PREP) && (side_q[0].action == ACT_PREP);
+    if (view_update) begin
+      view_ctx = enum_put(view_ctx, fill_level, side_q[0].entry_mod, view_fill);
+    end
+    view_level = view_update ? side_q[0].action_level : stage_ctx[0].next.level;
+    view_mod = view_update ? side_q[0].entry_mod : stage_ctx[0].next.x.mod;
+    view_front = enum_get(view_ctx, view_level, view_mod);
+  end
+
+  always_comb begin
+    frontier_t [LOW_SLOTS-1:0] low;
+    frontier_t own;
+    own = stage_ctx[0].front[view_level];
+    low = stage_ctx[0].bank[stage_ctx[0].re.level_index[view_level]];
+    for (int m = 0; m < 4; m++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      frontier_t f;
+      // verilator lint_on UNUSEDSIGNAL
+      f = (m == 3) ? own : low[m];
+      view.head[m].mod = f.mod;
+      view.head[m].re = $signed(f.axis_re[f.head_row]);
+      view.head[m].im = $signed(f.axis_im[f.head_col]);
+      view.order[m] = f.head_dist;
+      view.valid[m] = f.head_valid;
+    end
+    view.alphabet = stage_ctx[0].re.alphabet[view_level];
+    view.grid = stage_ctx[0].re.level_mod[view_level];
+    view.centre = stage_ctx[0].centre[view_level];
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      frontier_t f;
+      // verilator lint_on UNUSEDSIGNAL
+      f = enum_get(stage_ctx[0], LEVEL_W'(unsigned'(l)), stage_ctx[0].lead[l].mod);
+      head_x[l].mod = f.mod;
+      head_x[l].re = $signed(f.axis_re[f.head_row]);
+      head_x[l].im = $signed(f.axis_im[f.head_col]);
+      head_coord[l][0] = coord_of(head_x[l].re, f.mod, stage_ctx[0].re.level_mod[l]);
+      head_coord[l][1] = coord_of(head_x[l].im, f.mod, stage_ctx[0].re.level_mod[l]);
+    end
+  end
+
   dsd_node_metric u_metric (
       .issue_ctx_p0  (stage_ctx[0]),
-      .issue_p0      (issue_valid),
       .issue_node_p0 (stage_ctx[0].next),
       .entry_level_p0(node_entry_level),
       .entry_p0      (node_entry),
@@ -688,6 +755,7 @@ module dsd_engine
     ring_d[0].next_entry = level_below(side_q[3].action_level, lane_live);
     for (int j = 0; j < MAX_LAYERS; j++) begin
       point_t x;
+      ring_d[0].lane_take[j] = LEVEL_W'(unsigned'(j)) == s2_pick_ctx.next.level;
       if (lane_best && (LEVEL_W'(unsigned'(j)) > stage_ctx[3].s2_level)) begin
         x = stage_ctx[3].best[j];
       end else begin

@@ -128,6 +128,7 @@ package dsd_engine_pkg;
     logic                                             prep_select;
     point_t [MAX_LAYERS-1:0]                          path;
     logic [MAX_LAYERS-1:0][1:0][COORD_W-1:0]          lane;
+    logic [MAX_LAYERS-1:0]                            lane_take;
     logic [1:0][COORD_W-1:0]                          next_coord;
     logic [LEVEL_W-1:0]                               next_entry;
     cplx16_t [MAX_LAYERS-1:0]                         lane_rbar;
@@ -202,6 +203,17 @@ package dsd_engine_pkg;
     mod_e                    other_mod;
   } ahead_t;
 
+  // Heads of the enumerators of the level that issues in a pass (bank slots 0 to 2 by
+  // modulation, 3 the level's own), read in the first stage
+  typedef struct packed {
+    point_t [3:0]                 head;
+    logic [3:0][ORDER_DIST_W-1:0] order;
+    logic [3:0]                   valid;
+    logic [CAND_W-1:0]            alphabet;
+    mod_e                         grid;
+    centre_t                      centre;
+  } view_t;
+
   // Side record that travels with a context through one pass
   typedef struct packed {
     logic                                   issue;
@@ -254,6 +266,10 @@ package dsd_engine_pkg;
     logic [DELTA_W-1:0]                     gain;
     ahead_t                                 ahead;
     sibling_t                               sibling;
+    frontier_t                              front;
+    view_t                                  view;
+    point_t [MAX_LAYERS-1:0]                head_x;
+    logic [MAX_LAYERS-1:0][1:0][COORD_W-1:0] head_coord;
   } side_t;
 
   // Grid side and axis candidates of a modulation

@@ -10,7 +10,6 @@ module dsd_node_metric
     // Whole records come in and a few of their fields are read
     // verilator lint_off UNUSEDSIGNAL
     input  ctx_t                                    issue_ctx_p0,
-    input  logic                                    issue_p0,
     input  node_t                                   issue_node_p0,
     // verilator lint_on UNUSEDSIGNAL
     input  logic  [   LEVEL_W-1:0]                  entry_level_p0,
@@ -40,7 +39,8 @@ module dsd_node_metric
 
   // Products R·X of the entry level, one lane per level above it. The issued node's own
   // lane takes its coordinates, the others those the last stage laid out. A dropped level
-  // has X = 0, so its lane is off.
+  // has X = 0, so its lane is off. The last stage marks the node's lane in a flop of its
+  // own; a pass that issues nothing has every lane off, so the mark needs no issue bit.
   always_comb begin
     prod_p0 = '0;
     for (int j = 1; j < MAX_LAYERS; j++) begin
@@ -51,7 +51,7 @@ module dsd_node_metric
       logic signed [PROD_W-1:0] r_im;
       logic signed [PROD_W-1:0] x_re;
       logic signed [PROD_W-1:0] x_im;
-      if (issue_p0 && (LEVEL_W'(unsigned'(j)) == issue_node_p0.level)) begin
+      if (issue_ctx_p0.lane_take[j]) begin
         x = issue_ctx_p0.next_coord;
       end else begin
         x = issue_ctx_p0.lane[j];

@@ -26,22 +26,6 @@ module dsd_s1_engine
     output ctx_t  climb_ctx_out_p3
 );
 
-  // Offset of a level's head from the level's centre
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic error_t head_error(input ctx_t c, input logic [LEVEL_W-1:0] level);
-    frontier_t front;
-    // verilator lint_on UNUSEDSIGNAL
-    error_t error;
-    mod_e grid;
-    front = enum_get(c, level, c.lead[level].mod);
-    grid = c.re.level_mod[level];
-    error.re = point_error(c.centre[level].re, $signed(front.axis_re[front.head_row]), front.mod,
-                           grid);
-    error.im = point_error(c.centre[level].im, $signed(front.axis_im[front.head_col]), front.mod,
-                           grid);
-    return error;
-  endfunction
-
   // Row pointers and head candidates of the enumerator that issued, or of one that a
   // preparation pass has just filled
   always_comb begin
@@ -53,7 +37,7 @@ module dsd_s1_engine
     head_side_out_p1 = head_side_p1;
     level = head_side_p1.update ? head_side_p1.update_level : head_side_p1.node.level;
     mod = head_side_p1.update ? head_side_p1.update_mod : head_side_p1.node.x.mod;
-    front = enum_get(head_ctx_p1, level, mod);
+    front = head_side_p1.front;
     k_count = cand_count(front.mod);
     if (head_side_p1.issue && head_side_p1.node.from_head) begin
       front.ptr[front.head_row] = front.ptr[front.head_row] + 1'b1;
@@ -61,12 +45,16 @@ module dsd_s1_engine
     end
     head_side_out_p1.update_level = level;
     head_side_out_p1.update_mod = mod;
-    head_side_out_p1.ahead = ahead_of(head_ctx_p1, level, front);
+    head_side_out_p1.front = front;
+    head_side_out_p1.ahead = ahead_of(head_side_p1.view, front);
 
     // Offsets of every level's head, for the decision to select once it has picked a level
     // to climb to. Only the issuing level's pointers move in this stage, not its head.
     for (int l = 0; l < MAX_LAYERS; l++) begin
-      head_side_out_p1.head_error[l] = head_error(head_ctx_p1, LEVEL_W'(unsigned'(l)));
+      head_side_out_p1.head_error[l].re = point_error(head_ctx_p1.centre[l].re,
+          head_side_p1.head_x[l].re, head_side_p1.head_x[l].mod, head_ctx_p1.re.level_mod[l]);
+      head_side_out_p1.head_error[l].im = point_error(head_ctx_p1.centre[l].im,
+          head_side_p1.head_x[l].im, head_side_p1.head_x[l].mod, head_ctx_p1.re.level_mod[l]);
     end
     for (int i = 0; i < K_MAX; i++) begin
       logic [PTR_W-1:0] col;
@@ -105,44 +93,31 @@ module dsd_s1_engine
   // are formed for every axis value and every head and selected only in the next stage:
   // selected here, synthesis shares one subtract behind the selection.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic ahead_t ahead_of(input ctx_t c, input logic [LEVEL_W-1:0] level,
-                                      input frontier_t issued);
-    frontier_t own;
-    frontier_t [LOW_SLOTS-1:0] low;
+  function automatic ahead_t ahead_of(input view_t v, input frontier_t issued);
     // verilator lint_on UNUSEDSIGNAL
     ahead_t a;
-    logic [CAND_W-1:0] alphabet;
     logic multi;
-    mod_e grid;
-    centre_t centre;
     logic [3:0] valid;
     logic [3:0][ORDER_DIST_W-1:0] order;
     logic [1:0] pair_low;
     logic [1:0] pair_high;
     logic [1:0] best;
-    own = c.front[level];
-    low = c.bank[c.re.level_index[level]];
-    alphabet = c.re.alphabet[level];
-    multi = alphabet_multi(alphabet);
-    grid = c.re.level_mod[level];
-    centre = c.centre[level];
+    mod_e grid;
+    centre_t centre;
+    multi = alphabet_multi(v.alphabet);
+    grid = v.grid;
+    centre = v.centre;
 
     for (int m = 0; m < 4; m++) begin
-      // verilator lint_off UNUSEDSIGNAL
-      frontier_t f;
-      // verilator lint_on UNUSEDSIGNAL
       mod_e mod;
       logic listed;
-      f = (m == 3) ? own : low[m];
-      mod = (m == 3) ? own.mod : mod_e'(m);
-      listed = (m == 3) || (alphabet[m] && (mod != own.mod));
-      valid[m] = multi && listed && f.head_valid && (mod != issued.mod);
-      order[m] = f.head_dist;
-      a.head[m].mod = f.mod;
-      a.head[m].re = $signed(f.axis_re[f.head_row]);
-      a.head[m].im = $signed(f.axis_im[f.head_col]);
-      a.head_error[m].re = point_error(centre.re, a.head[m].re, f.mod, grid);
-      a.head_error[m].im = point_error(centre.im, a.head[m].im, f.mod, grid);
+      mod = (m == 3) ? v.head[3].mod : mod_e'(m);
+      listed = (m == 3) || (v.alphabet[m] && (mod != v.head[3].mod));
+      valid[m] = multi && listed && v.valid[m] && (mod != issued.mod);
+      order[m] = v.order[m];
+      a.head[m] = v.head[m];
+      a.head_error[m].re = point_error(centre.re, v.head[m].re, v.head[m].mod, grid);
+      a.head_error[m].im = point_error(centre.im, v.head[m].im, v.head[m].mod, grid);
     end
     pair_low = (valid[0] && (!valid[1] || (order[0] <= order[1]))) ? 2'd0 : 2'd1;
     pair_high = (valid[2] && (!valid[3] || (order[2] <= order[3]))) ? 2'd2 : 2'd3;
@@ -151,7 +126,7 @@ module dsd_s1_engine
     a.other_valid = |valid;
     a.other = best;
     a.other_order = order[best];
-    a.other_mod = (best == 2'd3) ? own.mod : mod_e'(best);
+    a.other_mod = (best == 2'd3) ? v.head[3].mod : mod_e'(best);
 
     for (int i = 0; i < K_MAX; i++) begin
       a.next_col[i] = issued.ptr[i][ROW_W-1:0];
@@ -205,7 +180,7 @@ module dsd_s1_engine
     row = pick_row(s.head_cand, s.head_elig);
 
     // New head of the enumerator, which the last stage passes on to its level
-    front = enum_get(decide_ctx_p2, s.update_level, s.update_mod);
+    front = s.front;
     front.head_valid = row[ROW_W];
     front.head_row = row[ROW_W-1:0];
     front.head_col = front.ptr[row[ROW_W-1:0]][ROW_W-1:0];
@@ -321,23 +296,14 @@ module dsd_s1_engine
   // stage 2 with the pruning threshold
   always_comb begin
     ctx_t c;
-    // verilator lint_off UNUSEDSIGNAL
-    frontier_t front;
-    // verilator lint_on UNUSEDSIGNAL
     c = climb_ctx_p3;
-    front = enum_get(c, climb_side_p3.action_level, c.lead[climb_side_p3.action_level].mod);
     if ((climb_ctx_p3.state == CTX_SEARCH) || (climb_ctx_p3.state == CTX_PREP)) begin
       if (climb_side_p3.action == ACT_HEAD) begin
         c.state          = CTX_SEARCH;
         c.prep_select    = 1'b0;
-        c.next.x.mod     = front.mod;
         c.next.level     = climb_side_p3.action_level;
-        c.next.x.re      = $signed(front.axis_re[front.head_row]);
-        c.next.x.im      = $signed(front.axis_im[front.head_col]);
-        c.next_coord[0]  = coord_of($signed(front.axis_re[front.head_row]), front.mod,
-                                    c.re.level_mod[climb_side_p3.action_level]);
-        c.next_coord[1]  = coord_of($signed(front.axis_im[front.head_col]), front.mod,
-                                    c.re.level_mod[climb_side_p3.action_level]);
+        c.next.x         = climb_side_p3.head_x[climb_side_p3.action_level];
+        c.next_coord     = climb_side_p3.head_coord[climb_side_p3.action_level];
         c.next.parent    = parent_of(c.pm, climb_side_p3.action_level,
                                      tree_levels(c.re.nt, c.re.drop));
         c.next.diff      = c.diff[climb_side_p3.action_level];

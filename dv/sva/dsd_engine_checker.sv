@@ -26,6 +26,7 @@ module dsd_engine_checker
     input side_t                  side_q        [STAGES],
     input ctx_t                   stage_ctx     [STAGES],
     input side_t                  s1_decide_side,
+    input ctx_t                   enter_ctx,
     // verilator lint_on UNUSEDSIGNAL
     input logic    [METRIC_W-1:0] sum_metric,
     input logic                   sum_pass
@@ -194,6 +195,65 @@ module dsd_engine_checker
         side_q[1].node.parent,
         path_parent
     );
+
+  // The enumerator reads that the first stage takes ahead of the pass equal those of the
+  // record where they are used: the issuing enumerator and its level's heads in the
+  // second stage, and the head that a climb or a prepared level issues in the fourth
+  logic [LEVEL_W-1:0] view_level;
+  mod_e view_mod;
+  frontier_t view_front;
+  frontier_t view_own;
+  frontier_t [LOW_SLOTS-1:0] view_low;
+  logic view_used;
+  logic view_heads_equal;
+  logic [LEVEL_W-1:0] head_level;
+  frontier_t head_front;
+  point_t head_point;
+  logic [1:0][COORD_W-1:0] head_coord;
+  logic head_used;
+
+  always_comb begin
+    view_level = side_q[1].update ? side_q[1].update_level : side_q[1].node.level;
+    view_mod = side_q[1].update ? side_q[1].update_mod : side_q[1].node.x.mod;
+    view_front = enum_get(stage_ctx[1], view_level, view_mod);
+    view_own = stage_ctx[1].front[view_level];
+    view_low = stage_ctx[1].bank[stage_ctx[1].re.level_index[view_level]];
+    view_used = side_q[1].update || (side_q[1].issue && (stage_ctx[1].state == CTX_SEARCH));
+    view_heads_equal = (side_q[1].view.alphabet == stage_ctx[1].re.alphabet[view_level])
+        && (side_q[1].view.grid == stage_ctx[1].re.level_mod[view_level])
+        && (side_q[1].view.centre == stage_ctx[1].centre[view_level]);
+    for (int m = 0; m < 4; m++) begin
+      frontier_t f;
+      f = (m == 3) ? view_own : view_low[m];
+      if ((side_q[1].view.valid[m] != f.head_valid) || (side_q[1].view.order[m] != f.head_dist)
+          || (side_q[1].view.head[m].mod != f.mod)
+          || (side_q[1].view.head[m].re != $signed(f.axis_re[f.head_row]))
+          || (side_q[1].view.head[m].im != $signed(f.axis_im[f.head_col]))) begin
+        view_heads_equal = 1'b0;
+      end
+    end
+    head_level = side_q[3].action_level;
+    head_front = enum_get(enter_ctx, head_level, enter_ctx.lead[head_level].mod);
+    head_point.mod = head_front.mod;
+    head_point.re = $signed(head_front.axis_re[head_front.head_row]);
+    head_point.im = $signed(head_front.axis_im[head_front.head_col]);
+    head_coord[0] = coord_of(head_point.re, head_point.mod, enter_ctx.re.level_mod[head_level]);
+    head_coord[1] = coord_of(head_point.im, head_point.mod, enter_ctx.re.level_mod[head_level]);
+    head_used = (side_q[3].action == ACT_HEAD)
+        && ((stage_ctx[3].state == CTX_SEARCH) || (stage_ctx[3].state == CTX_PREP));
+  end
+
+  assert_issuing_front_current :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      view_used |-> (side_q[1].front == view_front) && view_heads_equal)
+  else $error("dsd_engine: enumerator of level %0d read ahead differs from the record",
+              view_level);
+
+  assert_climb_head_current :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      head_used |-> (side_q[3].head_x[head_level] == head_point)
+                    && (side_q[3].head_coord[head_level] == head_coord))
+  else $error("dsd_engine: head of level %0d read ahead differs from the record", head_level);
 
   // Kept look-ahead siblings. A climb is the decision of a stage-1 visit that steps to a
   // kept sibling; the radius it compares against is the one a passing leaf has just set.

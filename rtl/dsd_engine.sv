@@ -746,6 +746,24 @@ module dsd_engine
   logic [MAX_LAYERS-1:0] lane_live;
   logic lane_best;
 
+  // Entry of R̄ for row k and column j, by constant indexes only, so that no read can
+  // fall past the end of the array. The leaf column has none.
+  function automatic cplx16_t rbar_of(input cplx16_t [NUM_RBAR-1:0] rbar,
+                                      input logic [LEVEL_W-1:0] k, input logic [LEVEL_W-1:0] j);
+    case ({k, j})
+      4'b00_00: return '0;
+      4'b01_00: return '0;
+      4'b10_00: return '0;
+      4'b11_00: return '0;
+      4'b00_01: return rbar[0];
+      4'b00_10: return rbar[1];
+      4'b00_11: return rbar[2];
+      4'b01_10: return rbar[3];
+      4'b01_11: return rbar[4];
+      default:  return rbar[5];
+    endcase
+  endfunction
+
   assign lane_live = tree_levels(stage_ctx[3].re.nt, stage_ctx[3].re.drop);
   assign lane_best = (stage_ctx[3].state == CTX_COUNTER) || (stage_ctx[3].state == CTX_RANK);
 
@@ -763,8 +781,8 @@ module dsd_engine
       end
       ring_d[0].lane[j][0] = coord_of(x.re, x.mod, stage_ctx[3].re.level_mod[j]);
       ring_d[0].lane[j][1] = coord_of(x.im, x.mod, stage_ctx[3].re.level_mod[j]);
-      ring_d[0].lane_rbar[j] = (j == 0) ? '0
-          : stage_ctx[3].re.rbar[rbar_index(ring_d[0].next_entry, LEVEL_W'(unsigned'(j)))];
+      ring_d[0].lane_rbar[j] = rbar_of(stage_ctx[3].re.rbar, ring_d[0].next_entry,
+                                       LEVEL_W'(unsigned'(j)));
     end
     if ((side_q[3].action == ACT_ENTER) || (side_q[3].action == ACT_HEAD)) begin
       ring_d[0].next.term = next_term;

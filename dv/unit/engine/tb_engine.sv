@@ -926,6 +926,11 @@ module tb_engine;
   int busy_cycles;
   int worst_overhead;
   int slots[4];
+  int prep_passes[4];
+  int prep_run[4];
+  int worst_prep_run;
+  int worst_by_kind[5];
+  int checked_by_kind[5];
   int s2_visits[4];
   int counted_re;
   int open_checked;
@@ -951,9 +956,13 @@ module tb_engine;
       if (u_dut.issue_side.issue) begin
         issue_cycles++;
       end
-      if (u_dut.out_load) begin
+      // Return bound of every RE, results and park records alike: its own visits, two
+      // slots, two ranking passes per skipped level and the preparation passes of its
+      // extended or mapped levels, which are bounded per entry below
+      if (u_dut.out_load || u_dut.park_load) begin
         automatic dsd_engine_pkg::ctx_t d = u_dut.stage_ctx[0];
-        automatic int overhead = slots[id] - int'(d.visits);
+        automatic int own = int'(d.visits) - int'(d.re.visits_start);
+        automatic int overhead = slots[id] - own - prep_passes[id];
         automatic logic [7:0] tag = d.re.tag;
         automatic int skipped = 0;
         for (int i = 0; i < int'(d.re.nt); i++) begin
@@ -961,14 +970,24 @@ module tb_engine;
         end
         // A skipped level costs up to two ranking passes
         overhead -= 2 * skipped;
-        if (intf_case[tag]) begin
-          overhead = 0;
-        end
         if (overhead > worst_overhead) begin
           worst_overhead = overhead;
         end
-        if (!intf_case[tag] && (slots[id] > int'(d.re.cap) + 2 + 2 * skipped)) begin
-          $error("tb_engine: tag %0d took %0d issue slots at cap %0d", tag, slots[id], d.re.cap);
+        begin
+          automatic int kind = intf_case[tag] ? 1 + int'(kind_of[tag]) : 0;
+          if (overhead > worst_by_kind[kind]) begin
+            worst_by_kind[kind] = overhead;
+          end
+          checked_by_kind[kind]++;
+        end
+        if (slots[id] - prep_passes[id] > int'(d.re.cap) - int'(d.re.visits_start) + 2 + 2 * skipped)
+        begin
+          $error("tb_engine: tag %0d (%s) took %0d issue slots, %0d of them preparation, at cap %0d from %0d",
+                 tag, d.re.run.name(), slots[id], prep_passes[id], d.re.cap, d.re.visits_start);
+          errors++;
+        end
+        if ((d.re.run == RUN_RESUME) && (prep_passes[id] != 0)) begin
+          $error("tb_engine: resume tag %0d took %0d preparation passes", tag, prep_passes[id]);
           errors++;
         end
         if (s2_visits[id] > int'(task_t2[tag])) begin
@@ -996,12 +1015,31 @@ module tb_engine;
       end
       if (c.state == dsd_engine_pkg::CTX_ENTRY) begin
         slots[id] = 1;
+        prep_passes[id] = 0;
         s2_visits[id] = 0;
       end else if (c.state != dsd_engine_pkg::CTX_IDLE && c.state != dsd_engine_pkg::CTX_DONE) begin
         slots[id]++;
         if (c.state == dsd_engine_pkg::CTX_COUNTER) begin
           s2_visits[id]++;
         end
+      end
+
+      // Preparation passes of one entry: one per modulation of the level's alphabet and
+      // one to select the first child
+      if (c.state == dsd_engine_pkg::CTX_PREP) begin
+        automatic int size = $countones(c.re.alphabet[c.prep_level]);
+        prep_passes[id]++;
+        prep_run[id]++;
+        if (prep_run[id] > worst_prep_run) begin
+          worst_prep_run = prep_run[id];
+        end
+        if (prep_run[id] > size + 1) begin
+          $error("tb_engine: tag %0d took %0d preparation passes at a level of %0d modulations",
+                 c.re.tag, prep_run[id], size);
+          errors++;
+        end
+      end else begin
+        prep_run[id] = 0;
       end
     end
   end
@@ -1212,6 +1250,13 @@ module tb_engine;
              issue_cycles, busy_cycles, real'(issue_cycles) / real'(busy_cycles));
     $display("tb_engine: worst issue slots over visits per RE: %0d (%0d REs)", worst_overhead,
              counted_re);
+    for (int k = 0; k < 5; k++) begin
+      automatic run_kind_e run = run_kind_e'((k == 0) ? 0 : k - 1);
+      automatic string name = (k == 0) ? "plain" : run.name();
+      $display("tb_engine: %s REs: %0d, worst slots over visits and preparation %0d", name,
+               checked_by_kind[k], worst_by_kind[k]);
+    end
+    $display("tb_engine: worst preparation passes of one entry: %0d", worst_prep_run);
     $display("tb_engine: open stage-2 cases checked for full paths: %0d", open_checked);
 
     foreach (hits[name]) begin

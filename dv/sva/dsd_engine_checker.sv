@@ -27,6 +27,9 @@ module dsd_engine_checker
     input ctx_t                   stage_ctx     [STAGES],
     input side_t                  s1_decide_side,
     input ctx_t                   enter_ctx,
+    input ctx_t                   issue_ctx,
+    input logic                   out_load,
+    input logic                   park_load,
     // verilator lint_on UNUSEDSIGNAL
     input logic    [METRIC_W-1:0] sum_metric,
     input logic                   sum_pass
@@ -153,6 +156,68 @@ module dsd_engine_checker
         stage_ctx[1].visits,
         stage_ctx[1].re.cap
     );
+
+  // Return bound of every RE as issue slots of its context: its own visits, two slots,
+  // two ranking passes per level with b = 0, and the preparation passes of its extended or
+  // mapped levels, which are counted apart and bounded by the level's alphabet per entry
+  int context_slots[STAGES];
+  int context_prep[STAGES];
+  int context_prep_run[STAGES];
+  int return_skipped;
+  int return_own;
+  int prep_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < STAGES; c++) begin
+        context_slots[c]    <= 0;
+        context_prep[c]     <= 0;
+        context_prep_run[c] <= 0;
+      end
+    end else if (issue_ctx.state == CTX_ENTRY) begin
+      context_slots[id_q[0]]    <= 1;
+      context_prep[id_q[0]]     <= 0;
+      context_prep_run[id_q[0]] <= 0;
+    end else if ((issue_ctx.state != CTX_IDLE) && (issue_ctx.state != CTX_DONE)) begin
+      context_slots[id_q[0]] <= context_slots[id_q[0]] + 1;
+      if (issue_ctx.state == CTX_PREP) begin
+        context_prep[id_q[0]]     <= context_prep[id_q[0]] + 1;
+        context_prep_run[id_q[0]] <= context_prep_run[id_q[0]] + 1;
+      end else begin
+        context_prep_run[id_q[0]] <= 0;
+      end
+    end
+  end
+
+  always_comb begin
+    return_skipped = 0;
+    for (int i = 0; i < MAX_LAYERS; i++) begin
+      if ((3'(unsigned'(i)) < stage_ctx[0].re.nt) && (stage_ctx[0].re.b[i] == '0)) begin
+        return_skipped++;
+      end
+    end
+    return_own = int'(stage_ctx[0].re.cap) - int'(stage_ctx[0].re.visits_start);
+    prep_limit = $countones(issue_ctx.re.alphabet[issue_ctx.prep_level]) + 1;
+  end
+
+  assert_return_within_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      out_load || park_load |->
+      context_slots[id_q[0]] - context_prep[id_q[0]] <= return_own + 2 + 2 * return_skipped)
+  else $error("dsd_engine: context %0d took %0d issue slots, %0d of them preparation, at cap %0d from %0d",
+              id_q[0], context_slots[id_q[0]], context_prep[id_q[0]], stage_ctx[0].re.cap,
+              stage_ctx[0].re.visits_start);
+
+  assert_preparation_within_alphabet :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      issue_ctx.state == CTX_PREP |-> context_prep_run[id_q[0]] + 1 <= prep_limit)
+  else $error("dsd_engine: context %0d prepares a level for more than %0d passes", id_q[0],
+              prep_limit);
+
+  assert_resume_unprepared :
+  assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
+      issue_ctx.state == CTX_PREP |-> issue_ctx.re.run != RUN_RESUME)
+  else $error("dsd_engine: a resume prepares a level");
 
   // No negative increment: a child's metric never drops below its parent's, and in
   // stage 1 that parent is the metric of the path above the node

@@ -159,9 +159,11 @@ child that follows x in level k's order (detection chapter, "Stage 1").
 Stage Main lane                                    Sibling lane
 ===== ============================================ ===============================================
 0     issue, ``(D·w) >> 7`` from the node's two    ``(D·w) >> 7`` of the previous visit's sibling,
-      axis terms, ``PM + E`` and ``diff - E``,     and ``PM + E`` beside it
-      R·X products for the centre below, order
-      terms of the level entered in the last pass
+      axis terms, ``PM + E`` and ``diff - E``,     and ``PM + E`` beside it; copies of the
+      R·X products for the centre below, order     issuing level's enumerators and of every
+      terms of the level entered in the last       level's head
+      pass, copies of every level's head and its
+      coordinates
 1     ``m = (PM + E) + ((D·w) >> 7)`` and the      ``m = (PM + E) + ((D·w) >> 7)`` of the
       radius test, the centre's sum and clamp,     previous visit's sibling, written to the kept
       row pointers and head candidates of the      entry of its level; the issuing enumerator's
@@ -174,7 +176,23 @@ Stage Main lane                                    Sibling lane
 3     frontier of the entered level, offsets of    squares of the sibling's offsets
       its nearest point and squares of the next
       node's offsets, the next node of a climb
+      from the copied heads, the lane mark of
+      the next node
 ===== ============================================ ===============================================
+
+No stage after the first reads a frontier record by level and modulation.
+Stage 0 copies, from the record as it arrives, the enumerator that issues in
+the pass (with the order terms it fills in the same stage), the heads of the
+level's other enumerators, and the head point and coordinates of every level
+(the head of the enumerator that the level's lead names). The later stages
+work on these copies. They stay current for the whole pass, because only the
+issuing enumerator changes its pointers and head in stages 1 and 2, and a
+climb or a prepared level's first child always issues at another level than
+the one that moved. The engine checker compares every copy with the record
+where it is read. A climb thus picks its next node from four registered
+heads, and the lane mark that tells stage 0 which product lane takes the
+issued node's coordinates is a flop of its own, so neither the context's
+state nor the node's level fans out in front of the multipliers.
 
 Every path through a stage of either lane passes at most one 16x16 multiply
 and one add. The squares of the fourth stage give the axis terms t_re and
@@ -209,7 +227,12 @@ the priority select fit beside the radius test, and the climb can cross any
 number of levels in one decision. The level's head is that sibling, so the
 fourth stage issues it as the next node, and the main lane computes the same
 metric again, which passes. With no level left, stage 1 ends. Neither the lane
-nor the end takes an issue slot, so an RE takes at most cap + 2 issue slots.
+nor the end takes an issue slot, so an RE takes at most cap + 2 issue slots,
+two more for each level with b = 0 (its ranking passes), and the preparation
+passes of extended or mapped levels described below. The engine unit test
+and the engine checker check this on every RE, extended runs, resumes and
+re-runs included, and check that one entry takes at most one preparation pass
+per modulation of the level's alphabet plus one. A resume takes none.
 
 The fourth stage holds at most one subtract ahead of each square. For the
 nearest point of a level on its own grid the subtract only touches the bits
@@ -238,6 +261,19 @@ pass per lower-order modulation, then a pass in which the last enumerator gets
 its head and one that takes the smallest head as the level's first child.
 These passes issue no visit. Each context keeps the lower-order enumerators in
 two banks of three, one per interferer, beside its own frontier.
+
+Iterative detection will add the a-priori penalty A(x) and one more climb
+candidate, and the loop has room for both without a new stage. A is the sum of
+two per-axis table terms, so it joins ``PM + E`` and ``diff - E`` in stage 0
+as two more inputs of those sums, which sit on paths of their own beside the
+multiplier. The look-ahead lane keeps the bound, the metric without A, and
+needs no change. The climb's select in stage 2 compares every level's kept
+entry with the radius through one comparator per level and takes the lowest
+passing level from k + 1 up. The node's own level k is one more input at the
+low end of that select, and the leaf level gets a kept entry and comparator of
+its own. Note that the lane's bound for the node that ends a subtree lands in
+stage 1 of the following pass, one pass after this decision, so the feature
+must take the own-level candidate from the kept entry there.
 
 An extended run ends in the park register instead of the result register, and
 the record leaves on ``eng_cls_park_*`` under the usual handshake rules. A

@@ -237,7 +237,6 @@ module dsd_engine
   frontier_t view_front;
   view_t view;
   point_t [MAX_LAYERS-1:0] head_x;
-  logic [MAX_LAYERS-1:0][1:0][COORD_W-1:0] head_coord;
 
   always_comb begin
     ctx_t c;
@@ -353,7 +352,6 @@ module dsd_engine
     issue_side.front = view_front;
     issue_side.view = view;
     issue_side.head_x = head_x;
-    issue_side.head_coord = head_coord;
     if (prep_build) begin
       issue_side.prep_build = 1'b1;
       issue_side.map_product = map_product;
@@ -402,8 +400,8 @@ module dsd_engine
   end
 
   // What the later stages of this pass read of the enumerators, taken here from the
-  // record as it arrived: the head of every level, and the enumerators of the level that
-  // issues. Only the order terms filled above change them in this stage. After a load
+  // record as it arrived: the head point of every level, and the enumerators of the level
+  // that issues. Only the order terms filled above change them in this stage. After a load
   // they are stale, but an entry pass reads none of them.
 
   always_comb begin
@@ -451,8 +449,6 @@ module dsd_engine
       head_x[l].mod = f.mod;
       head_x[l].re = $signed(f.axis_re[f.head_row]);
       head_x[l].im = $signed(f.axis_im[f.head_col]);
-      head_coord[l][0] = coord_of(head_x[l].re, f.mod, stage_ctx[0].re.level_mod[l]);
-      head_coord[l][1] = coord_of(head_x[l].im, f.mod, stage_ctx[0].re.level_mod[l]);
     end
   end
 

@@ -269,7 +269,7 @@ package dsd_engine_pkg;
     frontier_t                              front;
     view_t                                  view;
     point_t [MAX_LAYERS-1:0]                head_x;
-    logic [MAX_LAYERS-1:0][1:0][COORD_W-1:0] head_coord;
+    point_t                                 head_point;
   } side_t;
 
   // Grid side and axis candidates of a modulation
@@ -738,6 +738,37 @@ package dsd_engine_pkg;
         MOD_16QAM: d.bank[c.re.level_index[level]][1] = front;
         default:   d.bank[c.re.level_index[level]][2] = front;
       endcase
+    end
+    return d;
+  endfunction
+
+  // New head of an enumerator, written alone so that the rest of the record needs no read
+  function automatic ctx_t head_put(input ctx_t c, input logic [LEVEL_W-1:0] level, input mod_e mod,
+                                    input logic valid, input logic [ROW_W-1:0] row,
+                                    input logic [ROW_W-1:0] col,
+                                    input logic [ORDER_DIST_W-1:0] order);
+    ctx_t d;
+    logic [ROW_W-1:0] slot;
+    d = c;
+    if (mod == c.front[level].mod) begin
+      d.front[level].head_valid = valid;
+      d.front[level].head_row = row;
+      d.front[level].head_col = col;
+      d.front[level].head_dist = order;
+    end else begin
+      case (mod)
+        MOD_QPSK:  slot = 2'd0;
+        MOD_16QAM: slot = 2'd1;
+        default:   slot = 2'd2;
+      endcase
+      for (int m = 0; m < LOW_SLOTS; m++) begin
+        if (slot == ROW_W'(unsigned'(m))) begin
+          d.bank[c.re.level_index[level]][m].head_valid = valid;
+          d.bank[c.re.level_index[level]][m].head_row = row;
+          d.bank[c.re.level_index[level]][m].head_col = col;
+          d.bank[c.re.level_index[level]][m].head_dist = order;
+        end
+      end
     end
     return d;
   endfunction

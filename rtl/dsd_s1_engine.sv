@@ -158,7 +158,9 @@ module dsd_s1_engine
     logic [LEVEL_W:0] target;
     logic found;
     logic [LEVEL_W-1:0] head_level;
+    // verilator lint_off UNUSEDSIGNAL
     frontier_t front;
+    // verilator lint_on UNUSEDSIGNAL
     logic [ROW_W-1:0] pick;
     logic [K_MAX-1:0] wins;
     logic sibling_new;
@@ -186,7 +188,8 @@ module dsd_s1_engine
     front.head_col = front.ptr[row[ROW_W-1:0]][ROW_W-1:0];
     front.head_dist = s.head_cand[row[ROW_W-1:0]];
     if (((c.state == CTX_SEARCH) && s.issue && s.node.from_head) || s.update) begin
-      c = enum_put(c, s.update_level, s.update_mod, front);
+      c = head_put(c, s.update_level, s.update_mod, front.head_valid, front.head_row,
+                   front.head_col, front.head_dist);
       s.update = 1'b1;
     end
 
@@ -217,6 +220,7 @@ module dsd_s1_engine
       s.action = ACT_HEAD;
       s.action_level = c.prep_level;
       s.error = s.head_error[c.prep_level];
+      s.head_point = s.head_x[c.prep_level];
     end
 
     if ((c.state == CTX_SEARCH) && s.issue) begin
@@ -277,6 +281,7 @@ module dsd_s1_engine
             s.action = ACT_HEAD;
             s.action_level = head_level;
             s.error = s.head_error[head_level];
+            s.head_point = s.head_x[head_level];
             c.kept_valid[head_level] = 1'b0;
           end else begin
             stop = 1'b1;
@@ -302,8 +307,11 @@ module dsd_s1_engine
         c.state          = CTX_SEARCH;
         c.prep_select    = 1'b0;
         c.next.level     = climb_side_p3.action_level;
-        c.next.x         = climb_side_p3.head_x[climb_side_p3.action_level];
-        c.next_coord     = climb_side_p3.head_coord[climb_side_p3.action_level];
+        c.next.x         = climb_side_p3.head_point;
+        c.next_coord[0]  = coord_of(climb_side_p3.head_point.re, climb_side_p3.head_point.mod,
+                                    c.re.level_mod[climb_side_p3.action_level]);
+        c.next_coord[1]  = coord_of(climb_side_p3.head_point.im, climb_side_p3.head_point.mod,
+                                    c.re.level_mod[climb_side_p3.action_level]);
         c.next.parent    = parent_of(c.pm, climb_side_p3.action_level,
                                      tree_levels(c.re.nt, c.re.drop));
         c.next.diff      = c.diff[climb_side_p3.action_level];

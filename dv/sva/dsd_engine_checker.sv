@@ -27,6 +27,7 @@ module dsd_engine_checker
     input ctx_t                   stage_ctx     [STAGES],
     input side_t                  s1_decide_side,
     input ctx_t                   enter_ctx,
+    input ctx_t                   s1_climb_ctx,
     input ctx_t                   issue_ctx,
     input logic                   out_load,
     input logic                   park_load,
@@ -316,8 +317,8 @@ module dsd_engine_checker
 
   assert_climb_head_current :
   assert property (@(posedge clk) disable iff (!rst_n || jp_flush)
-      head_used |-> (side_q[3].head_x[head_level] == head_point)
-                    && (side_q[3].head_coord[head_level] == head_coord))
+      head_used |-> (side_q[3].head_point == head_point)
+                    && (s1_climb_ctx.next_coord == head_coord))
   else $error("dsd_engine: head of level %0d read ahead differs from the record", head_level);
 
   // Kept look-ahead siblings. A climb is the decision of a stage-1 visit that steps to a

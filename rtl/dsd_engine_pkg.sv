@@ -7,7 +7,6 @@ package dsd_engine_pkg;
   localparam int LEVEL_W = 2;
   localparam int VALUE_W = 5;
   localparam int DIST_W = 16;
-  localparam int DIST_HALF = DIST_W / 2;
   localparam int CENTRE_W = 16;
   localparam int ERR_W = 17;
   localparam int SHIFT_W = 20;
@@ -629,25 +628,25 @@ package dsd_engine_pkg;
     return sum[DIST_W] ? DIST_MAX : sum[DIST_W-1:0];
   endfunction
 
-  // Weighted distance (D·w) >> 7 with D = min(t_re + t_im, 2^16 - 1): the saturating add,
-  // then one 16x16 product. The add selects its upper half by the carry of the lower one,
-  // because synthesis builds a ripple adder here and the multiplier waits on it.
+  // Weighted distance (D·w) >> 7 with D = min(t_re + t_im, 2^16 - 1), taken as
+  // t_re·w + t_im·w so that synthesis builds both products as one adder tree with one carry
+  // network and no add in front of it. The carry of t_re + t_im, formed beside the
+  // tree, selects the saturated product (2^16 - 1)·w instead.
   function automatic logic [INC_W-1:0] weighted_dist(input logic [1:0][DIST_W-1:0] term,
                                                      input logic [WEIGHT_W-1:0] weight);
-    logic [DIST_HALF:0] low;
-    logic [DIST_HALF:0] high_zero;
-    logic [DIST_HALF:0] high_one;
-    logic [DIST_HALF:0] high;
-    logic [DIST_W-1:0] distance;
-    logic [DIST_W+WEIGHT_W-1:0] product;
-    low = {1'b0, term[0][DIST_HALF-1:0]} + {1'b0, term[1][DIST_HALF-1:0]};
-    high_zero = {1'b0, term[0][DIST_W-1:DIST_HALF]} + {1'b0, term[1][DIST_W-1:DIST_HALF]};
-    high_one = {1'b0, term[0][DIST_W-1:DIST_HALF]} + {1'b0, term[1][DIST_W-1:DIST_HALF]}
-        + (DIST_HALF + 1)'(1);
-    high = low[DIST_HALF] ? high_one : high_zero;
-    distance = {high[DIST_HALF-1:0], low[DIST_HALF-1:0]} | {DIST_W{high[DIST_HALF]}};
-    product = (DIST_W + WEIGHT_W)'(distance) * (DIST_W + WEIGHT_W)'(weight);
-    return INC_W'(product >> WEIGHT_FRAC);
+    localparam int PW = DIST_W + WEIGHT_W;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [DIST_W:0] distance;
+    logic [PW:0] product;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [PW-1:0] saturated;
+    distance = {1'b0, term[0]} + {1'b0, term[1]};
+    product = (PW + 1)'(term[0]) * (PW + 1)'(weight) + (PW + 1)'(term[1]) * (PW + 1)'(weight);
+    saturated = PW'(DIST_MAX) * PW'(weight);
+    if (distance[DIST_W]) begin
+      return INC_W'(saturated >> WEIGHT_FRAC);
+    end
+    return INC_W'(product[PW-1:0] >> WEIGHT_FRAC);
   endfunction
 
   // Child metric min(PM + E + ((D·w) >> 7), 2^24 - 1) from the halves formed a stage earlier

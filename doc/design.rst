@@ -159,45 +159,49 @@ child that follows x in level k's order (detection chapter, "Stage 1").
 Stage Main lane                                    Sibling lane
 ===== ============================================ ===============================================
 0     issue, ``(D·w) >> 7`` from the node's two    ``(D·w) >> 7`` of the previous visit's sibling,
-      axis terms, ``PM + E`` and ``diff - E``,     and ``PM + E`` beside it; copies of the
-      R·X products for the centre below, order     issuing level's enumerators and of every
-      terms of the level entered in the last       level's head
-      pass, copies of every level's head and its
-      coordinates
+      axis terms, ``PM + E`` and ``diff - E``,     and ``PM + E`` beside it
+      R·X products for the centre below, order
+      terms of the level entered in the last
+      pass, copies of the issuing level's
+      enumerators and of every level's head
 1     ``m = (PM + E) + ((D·w) >> 7)`` and the      ``m = (PM + E) + ((D·w) >> 7)`` of the
       radius test, the centre's sum and clamp,     previous visit's sibling, written to the kept
       row pointers and head candidates of the      entry of its level; the issuing enumerator's
       issuing enumerator, offsets of every         cell of every row and the smallest head of the
       level's head                                 level's other enumerators, with their offsets
 2     next head of that enumerator, decision       the sibling: the new head, or that smallest
-      (descend, climb, end), ``c·f`` and the       head when it comes first
-      zigzags of the entered level, offsets of a
-      prepared or resumed first node
+      (descend, climb, end) and the head it        head when it comes first
+      climbs to, ``c·f``, the zigzags and
+      nearest point of the entered level,
+      offsets of a prepared or resumed first
+      node
 3     frontier of the entered level, offsets of    squares of the sibling's offsets
       its nearest point and squares of the next
-      node's offsets, the next node of a climb
-      from the copied heads, the lane mark of
-      the next node
+      node's offsets, the next node of a climb,
+      the lane mark of the next node
 ===== ============================================ ===============================================
 
 No stage after the first reads a frontier record by level and modulation.
 Stage 0 copies, from the record as it arrives, the enumerator that issues in
 the pass (with the order terms it fills in the same stage), the heads of the
-level's other enumerators, and the head point and coordinates of every level
-(the head of the enumerator that the level's lead names). The later stages
-work on these copies. They stay current for the whole pass, because only the
-issuing enumerator changes its pointers and head in stages 1 and 2, and a
-climb or a prepared level's first child always issues at another level than
-the one that moved. The engine checker compares every copy with the record
-where it is read. A climb thus picks its next node from four registered
-heads, and the lane mark that tells stage 0 which product lane takes the
-issued node's coordinates is a flop of its own, so neither the context's
-state nor the node's level fans out in front of the multipliers.
+level's other enumerators, and the head point of every level (the head of the
+enumerator that the level's lead names). The later stages work on these
+copies. They stay current for the whole pass, because only the issuing
+enumerator changes its pointers and head in stages 1 and 2, and a climb or a
+prepared level's first child always issues at another level than the one that
+moved. Stage 2 writes a new head back as its four head fields alone. The
+engine checker compares every copy with the record where it is read. A
+decision that climbs selects the head point of the level it picks, so stage 3
+only forms its coordinates. The lane mark that tells stage 0 which product
+lane takes the issued node's coordinates is a flop of its own, so neither the
+context's state nor the node's level fans out in front of the multipliers.
 
 Every path through a stage of either lane passes at most one 16x16 multiply
 and one add. The squares of the fourth stage give the axis terms t_re and
-t_im. The first stage adds them into the distance D, saturated at 2^16 - 1,
-and multiplies D by the level's weight, keeping ``(D·w) >> 7``. Beside the
+t_im. The first stage forms ``(D·w) >> 7`` with the distance D = t_re + t_im
+saturated at 2^16 - 1. It is built as ``t_re·w + t_im·w``, one adder tree with
+one carry network, and where t_re + t_im carries out of 16 bits the product
+``(2^16 - 1)·w`` is taken instead, so no add sits in front of the multiplier. Beside the
 multiplier, on paths of their own, it adds the node's energy term E to the
 parent metric and subtracts it from the margin ``diff`` that the radius
 leaves. Both energy sums take the two axis energies as a three-input add. The
@@ -233,6 +237,11 @@ passes of extended or mapped levels described below. The engine unit test
 and the engine checker check this on every RE, extended runs, resumes and
 re-runs included, and check that one entry takes at most one preparation pass
 per modulation of the level's alphabet plus one. A resume takes none.
+
+In stage 2 the entered level's nearest index and its value come straight
+from ``c·f``. Within the grid they are bits of ``floor(c'/2^10)``, and the
+clamp to the grid edge compares the product with ±L·2^21 (L the points per
+axis), which synthesis can form inside the product's own adder tree.
 
 The fourth stage holds at most one subtract ahead of each square. For the
 nearest point of a level on its own grid the subtract only touches the bits

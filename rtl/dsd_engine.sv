@@ -545,7 +545,6 @@ module dsd_engine
   logic [1:0][SCALED_W-1:0] zigzag_scaled;
   zigzag_t zigzag_re;
   zigzag_t zigzag_im;
-  logic [1:0][VALUE_W-1:0] zigzag_near;
   ctx_t s2_decide_ctx;
   side_t s2_decide_side;
 
@@ -563,12 +562,9 @@ module dsd_engine
     if (side_q[2].prep_build) begin
       coord[0] = coord_of(near.re, near.mod, side_q[2].entry_grid);
       coord[1] = coord_of(near.im, near.mod, side_q[2].entry_grid);
-      decide_side_in.entry_near[0] = $unsigned(near.re);
-      decide_side_in.entry_near[1] = $unsigned(near.im);
     end else begin
       decide_side_in.zz_re = zigzag_re;
       decide_side_in.zz_im = zigzag_im;
-      decide_side_in.entry_near = zigzag_near;
       coord = side_q[2].resume_coord;
     end
     decide_side_in.entry_error.re = centre_error(side_q[2].entry_centre.re, coord[0]);
@@ -624,7 +620,6 @@ module dsd_engine
       .zigzag_mod_p2     (side_q[2].entry_mod),
       .zigzag_re_p2      (zigzag_re),
       .zigzag_im_p2      (zigzag_im),
-      .zigzag_near_p2    (zigzag_near),
       .map_product_p1    (side_q[1].map_product),
       .map_shift_p1      (side_q[1].entry_shift),
       .map_mod_p1        (side_q[1].entry_mod),
@@ -642,7 +637,6 @@ module dsd_engine
       .term_grid_p3      (side_q[3].entry_grid),
       .term_coord_p3     (entry_resume || side_q[3].prep_build),
       .term_coord_error_p3(side_q[3].entry_error),
-      .term_near_p3      (side_q[3].entry_near),
       .term_head_p3      (side_q[3].action == ACT_HEAD),
       .term_head_error_p3(side_q[3].error),
       .front_p3          (enter_front),

@@ -269,7 +269,6 @@ package dsd_engine_pkg;
     view_t                                  view;
     point_t [MAX_LAYERS-1:0]                head_x;
     point_t                                 head_point;
-    logic [1:0][VALUE_W-1:0]                entry_near;
   } side_t;
 
   // Grid side and axis candidates of a modulation

@@ -15,7 +15,6 @@ module dsd_node_entry
     input  mod_e                   zigzag_mod_p2,
     output zigzag_t                zigzag_re_p2,
     output zigzag_t                zigzag_im_p2,
-    output logic    [1:0][VALUE_W-1:0] zigzag_near_p2,
 
     input  logic    [1:0][MAP_W-1:0] map_product_p1,
     input  shift_t                   map_shift_p1,
@@ -35,7 +34,6 @@ module dsd_node_entry
     input  mod_e                                         term_grid_p3,
     input  logic                                         term_coord_p3,
     input  error_t                                       term_coord_error_p3,
-    input  logic      [1:0][VALUE_W-1:0]                 term_near_p3,
     input  logic                                         term_head_p3,
     input  error_t                                       term_head_error_p3,
     output frontier_t                                    front_p3,
@@ -154,64 +152,6 @@ module dsd_node_entry
     return value;
   endfunction
 
-  // The zigzag of an entered level straight from c·f. The clamp compares the product with
-  // ±L·2^21 instead of testing the bits of floor(c'/2^10) = (c·f) >> 21 after the carries,
-  // so that synthesis can form the compares in the product's own adder tree. Within the
-  // grid the nearest value is floor(c'/2^10) with its low bit set.
-  function automatic logic [1:0] product_clamp(input logic signed [PRODUCT_W-1:0] product,
-                                               input mod_e mod);
-    logic [3:0] high;
-    logic [3:0] low;
-    for (int m = 0; m < 4; m++) begin
-      logic signed [PRODUCT_W-1:0] limit;
-      limit = PRODUCT_W'(axis_side(mod_e'(m))) <<< MAP_SHIFT;
-      high[m] = product >= limit;
-      low[m] = product < -limit;
-    end
-    return {high[mod], low[mod]};
-  endfunction
-
-  function automatic zigzag_t product_zigzag(input logic signed [PRODUCT_W-1:0] product,
-                                             input mod_e mod);
-    zigzag_t zz;
-    logic [4:0] coarse;
-    logic [1:0] clamp;
-    coarse = product[MAP_SHIFT+4:MAP_SHIFT];
-    clamp = product_clamp(product, mod);
-    case (mod)
-      MOD_QPSK:  zz.index = {3'b000, ~coarse[1]};
-      MOD_16QAM: zz.index = {2'b00, ~coarse[2], coarse[1]};
-      MOD_64QAM: zz.index = {1'b0, ~coarse[3], coarse[2:1]};
-      default:   zz.index = {~coarse[4], coarse[3:1]};
-    endcase
-    zz.up = coarse[0];
-    if (clamp[0]) begin
-      zz.index = '0;
-      zz.up = 1'b0;
-    end else if (clamp[1]) begin
-      zz.index = 4'(axis_side(mod) - 1);
-      zz.up = 1'b1;
-    end
-    return zz;
-  endfunction
-
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [VALUE_W-1:0] product_near(input logic signed [PRODUCT_W-1:0] product,
-                                                      input mod_e mod);
-    // verilator lint_on UNUSEDSIGNAL
-    logic [1:0] clamp;
-    logic [VALUE_W-1:0] edge_value;
-    clamp = product_clamp(product, mod);
-    edge_value = VALUE_W'(axis_side(mod) - 1);
-    if (clamp[0]) begin
-      return -edge_value;
-    end
-    if (clamp[1]) begin
-      return edge_value;
-    end
-    return {product[MAP_SHIFT+VALUE_W-1:MAP_SHIFT+1], 1'b1};
-  endfunction
-
   // The low bits only carry into the scaled product
   // verilator lint_off UNUSEDSIGNAL
   logic signed [PRODUCT_W-1:0] product_re_p2;
@@ -222,10 +162,8 @@ module dsd_node_entry
   assign product_im_p2 = product_of(zigzag_centre_p2.im, zigzag_factor_p2);
   assign zigzag_scaled_p2[0] = product_re_p2[PRODUCT_W-1:FACTOR_FRAC];
   assign zigzag_scaled_p2[1] = product_im_p2[PRODUCT_W-1:FACTOR_FRAC];
-  assign zigzag_re_p2 = product_zigzag(product_re_p2, zigzag_mod_p2);
-  assign zigzag_im_p2 = product_zigzag(product_im_p2, zigzag_mod_p2);
-  assign zigzag_near_p2[0] = product_near(product_re_p2, zigzag_mod_p2);
-  assign zigzag_near_p2[1] = product_near(product_im_p2, zigzag_mod_p2);
+  assign zigzag_re_p2 = axis_zigzag(zigzag_scaled_p2[0][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
+  assign zigzag_im_p2 = axis_zigzag(zigzag_scaled_p2[1][SCALED_W-1:COORD_FRAC], zigzag_mod_p2);
 
   // Zigzag of a lower-order modulation: the nearest index from c'_m in the same way, and
   // the first direction from c' against the index's coordinate
@@ -269,8 +207,8 @@ module dsd_node_entry
   assign values_re_p3  = axis_values(term_re_p3, term_mod_p3);
   assign values_im_p3  = axis_values(term_im_p3, term_mod_p3);
   assign nearest_p3.mod = term_mod_p3;
-  assign nearest_p3.re = $signed(term_near_p3[0]);
-  assign nearest_p3.im = $signed(term_near_p3[1]);
+  assign nearest_p3.re = index_value(term_re_p3.index, term_mod_p3);
+  assign nearest_p3.im = index_value(term_im_p3.index, term_mod_p3);
   assign nearest_coord_p3[0] = coord_of(nearest_p3.re, term_mod_p3, term_grid_p3);
   assign nearest_coord_p3[1] = coord_of(nearest_p3.im, term_mod_p3, term_grid_p3);
 

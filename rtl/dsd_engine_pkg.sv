@@ -187,17 +187,14 @@ package dsd_engine_pkg;
   } sibling_t;
 
   // What the second stage knows of the issuing level's next child before the new head is
-  // picked: the issuing enumerator's cell of every row after the pointer move, the
-  // offsets of its axis values, the heads of the level's enumerators with their offsets,
-  // and which of the other enumerators has the smallest head
+  // picked: the issuing enumerator's cell of every row after the pointer move with its
+  // offsets, and the smallest head of the level's other enumerators with its offsets
   typedef struct packed {
-    point_t [K_MAX-1:0]                 next;
-    logic [K_MAX-1:0][ROW_W-1:0]        next_col;
-    logic [1:0][K_MAX-1:0][ERR_W-1:0]   axis_error;
-    point_t [3:0]            head;
-    error_t [3:0]            head_error;
+    point_t [K_MAX-1:0]      next;
+    error_t [K_MAX-1:0]      next_error;
+    point_t                  other_head;
+    error_t                  other_error;
     logic                    other_valid;
-    logic [1:0]              other;
     logic [ORDER_DIST_W-1:0] other_order;
     mod_e                    other_mod;
   } ahead_t;

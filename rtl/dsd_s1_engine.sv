@@ -89,9 +89,8 @@ module dsd_s1_engine
   // The issuing level's candidates for its next child: every row's cell of the issuing
   // enumerator after the pointer move, and the smallest head of the level's other
   // candidate enumerators (the lower-order modulation on a tie), with their offsets. The
-  // decision stage then only compares the new head with that best and selects. Offsets
-  // are formed for every axis value and every head and selected only in the next stage:
-  // selected here, synthesis shares one subtract behind the selection.
+  // decision stage then only compares the new head with that best and picks one of five.
+  // This stage starts from the copies made in stage 0, so it has room for the selects.
   // verilator lint_off UNUSEDSIGNAL
   function automatic ahead_t ahead_of(input view_t v, input frontier_t issued);
     // verilator lint_on UNUSEDSIGNAL
@@ -104,6 +103,7 @@ module dsd_s1_engine
     logic [1:0] best;
     mod_e grid;
     centre_t centre;
+    error_t [3:0] head_error;
     multi = alphabet_multi(v.alphabet);
     grid = v.grid;
     centre = v.centre;
@@ -115,28 +115,27 @@ module dsd_s1_engine
       listed = (m == 3) || (v.alphabet[m] && (mod != v.head[3].mod));
       valid[m] = multi && listed && v.valid[m] && (mod != issued.mod);
       order[m] = v.order[m];
-      a.head[m] = v.head[m];
-      a.head_error[m].re = point_error(centre.re, v.head[m].re, v.head[m].mod, grid);
-      a.head_error[m].im = point_error(centre.im, v.head[m].im, v.head[m].mod, grid);
+      head_error[m].re = point_error(centre.re, v.head[m].re, v.head[m].mod, grid);
+      head_error[m].im = point_error(centre.im, v.head[m].im, v.head[m].mod, grid);
     end
     pair_low = (valid[0] && (!valid[1] || (order[0] <= order[1]))) ? 2'd0 : 2'd1;
     pair_high = (valid[2] && (!valid[3] || (order[2] <= order[3]))) ? 2'd2 : 2'd3;
     best = ((valid[0] || valid[1]) && (!(valid[2] || valid[3]) || (order[pair_low] <= order[pair_high])))
         ? pair_low : pair_high;
     a.other_valid = |valid;
-    a.other = best;
+    a.other_head = v.head[best];
+    a.other_error = head_error[best];
     a.other_order = order[best];
     a.other_mod = (best == 2'd3) ? v.head[3].mod : mod_e'(best);
 
     for (int i = 0; i < K_MAX; i++) begin
-      a.next_col[i] = issued.ptr[i][ROW_W-1:0];
+      logic [ROW_W-1:0] col;
+      col = issued.ptr[i][ROW_W-1:0];
       a.next[i].mod = issued.mod;
       a.next[i].re = $signed(issued.axis_re[i]);
-      a.next[i].im = $signed(issued.axis_im[a.next_col[i]]);
-      a.axis_error[0][i] = $unsigned(point_error(centre.re, $signed(issued.axis_re[i]),
-                                                 issued.mod, grid));
-      a.axis_error[1][i] = $unsigned(point_error(centre.im, $signed(issued.axis_im[i]),
-                                                 issued.mod, grid));
+      a.next[i].im = $signed(issued.axis_im[col]);
+      a.next_error[i].re = point_error(centre.re, a.next[i].re, issued.mod, grid);
+      a.next_error[i].im = point_error(centre.im, a.next[i].im, issued.mod, grid);
     end
     return a;
   endfunction
@@ -205,13 +204,8 @@ module dsd_s1_engine
     s.sibling.valid = (c.state == CTX_SEARCH) && s.issue && (k != '0) && !resume;
     s.sibling.found = sibling_found;
     s.sibling.level = k;
-    s.sibling.x = sibling_new ? s.ahead.next[pick] : s.ahead.head[s.ahead.other];
-    if (sibling_new) begin
-      s.sibling.error.re = $signed(s.ahead.axis_error[0][pick]);
-      s.sibling.error.im = $signed(s.ahead.axis_error[1][s.ahead.next_col[pick]]);
-    end else begin
-      s.sibling.error = s.ahead.head_error[s.ahead.other];
-    end
+    s.sibling.x = sibling_new ? s.ahead.next[pick] : s.ahead.other_head;
+    s.sibling.error = sibling_new ? s.ahead.next_error[pick] : s.ahead.other_error;
     s.sibling.weight = c.re.weight[k];
     s.sibling.parent = s.node.parent;
 

@@ -171,10 +171,9 @@ Stage Main lane                                    Sibling lane
       level's head                                 level's other enumerators, with their offsets
 2     next head of that enumerator, decision       the sibling: the new head, or that smallest
       (descend, climb, end) and the head it        head when it comes first
-      climbs to, ``c·f``, the zigzags and
-      nearest point of the entered level,
-      offsets of a prepared or resumed first
-      node
+      climbs to, ``c·f`` and the zigzags of the
+      entered level, offsets of a prepared or
+      resumed first node
 3     frontier of the entered level, offsets of    squares of the sibling's offsets
       its nearest point and squares of the next
       node's offsets, the next node of a climb,
@@ -238,25 +237,21 @@ and the engine checker check this on every RE, extended runs, resumes and
 re-runs included, and check that one entry takes at most one preparation pass
 per modulation of the level's alphabet plus one. A resume takes none.
 
-In stage 2 the entered level's nearest index and its value come straight
-from ``c·f``. Within the grid they are bits of ``floor(c'/2^10)``, and the
-clamp to the grid edge compares the product with ±L·2^21 (L the points per
-axis), which synthesis can form inside the product's own adder tree.
-
 The fourth stage holds at most one subtract ahead of each square. For the
 nearest point of a level on its own grid the subtract only touches the bits
 above the fraction, and the offsets of a head, of a prepared enumerator's
 nearest point and of a resume's parked point are formed from registers one or
-two stages earlier. Offsets are selected one stage after they are formed,
-because synthesis otherwise shares one subtract behind the selection. An
+two stages earlier. A head's offsets are selected one stage after they are
+formed, because synthesis otherwise shares one subtract behind the selection. An
 entry's and a head's offsets are squared apart and only the terms are
 selected, because the action that decides between them fans out widely in
 that stage.
 
-The sibling lane forms its candidates and their offsets in stage 1, from
-registers that the visit does not change there, so stage 2 only compares every
-row's head candidate with the best of the other enumerators beside the pick of
-the new head, and then selects. The R·X products of a centre take their
+The sibling lane forms its candidates and their offsets in stage 1, from the
+copies of stage 0: each row's next cell, and the smallest head of the other
+enumerators, already selected. Stage 2 only compares every row's head
+candidate with that best beside the pick of the new head, and then picks one
+of five. The R·X products of a centre take their
 coordinates and their row of R from registers that stage 3 fills, so no table
 sits in front of those multipliers either.
 

@@ -530,7 +530,8 @@ rotation           one RE every 2 cycles or better
 dispatcher         one RE per cycle to the engines
 engine             one node visit per cycle, four contexts in fixed rotation,
                    the next RE loaded while the current one runs, at most
-                   cap + 2 issue slots per RE
+                   cap + 2 issue slots per RE beside ranking and preparation
+                   passes
 LLR unit           one RE every 2 cycles or better
 reorder buffer     one RE every 2 cycles or better
 packer             up to 16 LLRs per cycle

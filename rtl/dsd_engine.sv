@@ -229,6 +229,14 @@ module dsd_engine
   logic [Q_MAX-1:0][ORDER_ERR_W-1:0] flip_order_err;
   logic [1:0][ORDER_ERR_W-1:0] flip_order_err_hat;
   logic [Q_MAX-1:0][VALUE_W-1:0] flip_value;
+  ctx_t view_ctx;
+  frontier_t view_fill;
+  logic view_update;
+  logic [LEVEL_W-1:0] view_level;
+  mod_e view_mod;
+  frontier_t view_front;
+  view_t view;
+  point_t [MAX_LAYERS-1:0] head_x;
 
   always_comb begin
     ctx_t c;
@@ -341,6 +349,9 @@ module dsd_engine
         && ((stage_ctx[0].state == CTX_SEARCH) || (stage_ctx[0].state == CTX_PREP));
     issue_side.sibling.weighted = sibling_weighted;
     issue_side.sibling.base = sibling_base;
+    issue_side.front = view_front;
+    issue_side.view = view;
+    issue_side.head_x = head_x;
     if (prep_build) begin
       issue_side.prep_build = 1'b1;
       issue_side.map_product = map_product;
@@ -388,9 +399,61 @@ module dsd_engine
     side_d[1] = issue_side;
   end
 
+  // What the later stages of this pass read of the enumerators, taken here from the
+  // record as it arrived: the head point of every level, and the enumerators of the level
+  // that issues. Only the order terms filled above change them in this stage. After a load
+  // they are stale, but an entry pass reads none of them.
+
+  always_comb begin
+    view_ctx = stage_ctx[0];
+    view_fill = enum_get(stage_ctx[0], fill_level, side_q[0].entry_mod);
+    view_fill.order_re = order_fill[0];
+    view_fill.order_im = order_fill[1];
+    if (issue_valid && (side_q[0].action == ACT_ENTER)) begin
+      view_ctx.front[fill_level].order_re = order_fill[0];
+      view_ctx.front[fill_level].order_im = order_fill[1];
+    end
+    view_update = (stage_ctx[0].state == CTX_PREP) && (side_q[0].action == ACT_PREP);
+    if (view_update) begin
+      view_ctx = enum_put(view_ctx, fill_level, side_q[0].entry_mod, view_fill);
+    end
+    view_level = view_update ? side_q[0].action_level : stage_ctx[0].next.level;
+    view_mod = view_update ? side_q[0].entry_mod : stage_ctx[0].next.x.mod;
+    view_front = enum_get(view_ctx, view_level, view_mod);
+  end
+
+  always_comb begin
+    frontier_t [LOW_SLOTS-1:0] low;
+    frontier_t own;
+    own = stage_ctx[0].front[view_level];
+    low = stage_ctx[0].bank[stage_ctx[0].re.level_index[view_level]];
+    for (int m = 0; m < 4; m++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      frontier_t f;
+      // verilator lint_on UNUSEDSIGNAL
+      f = (m == 3) ? own : low[m];
+      view.head[m].mod = f.mod;
+      view.head[m].re = $signed(f.axis_re[f.head_row]);
+      view.head[m].im = $signed(f.axis_im[f.head_col]);
+      view.order[m] = f.head_dist;
+      view.valid[m] = f.head_valid;
+    end
+    view.alphabet = stage_ctx[0].re.alphabet[view_level];
+    view.grid = stage_ctx[0].re.level_mod[view_level];
+    view.centre = stage_ctx[0].centre[view_level];
+    for (int l = 0; l < MAX_LAYERS; l++) begin
+      // verilator lint_off UNUSEDSIGNAL
+      frontier_t f;
+      // verilator lint_on UNUSEDSIGNAL
+      f = enum_get(stage_ctx[0], LEVEL_W'(unsigned'(l)), stage_ctx[0].lead[l].mod);
+      head_x[l].mod = f.mod;
+      head_x[l].re = $signed(f.axis_re[f.head_row]);
+      head_x[l].im = $signed(f.axis_im[f.head_col]);
+    end
+  end
+
   dsd_node_metric u_metric (
       .issue_ctx_p0  (stage_ctx[0]),
-      .issue_p0      (issue_valid),
       .issue_node_p0 (stage_ctx[0].next),
       .entry_level_p0(node_entry_level),
       .entry_p0      (node_entry),
@@ -679,6 +742,24 @@ module dsd_engine
   logic [MAX_LAYERS-1:0] lane_live;
   logic lane_best;
 
+  // Entry of R̄ for row k and column j, by constant indexes only, so that no read can
+  // fall past the end of the array. The leaf column has none.
+  function automatic cplx16_t rbar_of(input cplx16_t [NUM_RBAR-1:0] rbar,
+                                      input logic [LEVEL_W-1:0] k, input logic [LEVEL_W-1:0] j);
+    case ({k, j})
+      4'b00_00: return '0;
+      4'b01_00: return '0;
+      4'b10_00: return '0;
+      4'b11_00: return '0;
+      4'b00_01: return rbar[0];
+      4'b00_10: return rbar[1];
+      4'b00_11: return rbar[2];
+      4'b01_10: return rbar[3];
+      4'b01_11: return rbar[4];
+      default:  return rbar[5];
+    endcase
+  endfunction
+
   assign lane_live = tree_levels(stage_ctx[3].re.nt, stage_ctx[3].re.drop);
   assign lane_best = (stage_ctx[3].state == CTX_COUNTER) || (stage_ctx[3].state == CTX_RANK);
 
@@ -688,6 +769,7 @@ module dsd_engine
     ring_d[0].next_entry = level_below(side_q[3].action_level, lane_live);
     for (int j = 0; j < MAX_LAYERS; j++) begin
       point_t x;
+      ring_d[0].lane_take[j] = LEVEL_W'(unsigned'(j)) == s2_pick_ctx.next.level;
       if (lane_best && (LEVEL_W'(unsigned'(j)) > stage_ctx[3].s2_level)) begin
         x = stage_ctx[3].best[j];
       end else begin
@@ -695,8 +777,8 @@ module dsd_engine
       end
       ring_d[0].lane[j][0] = coord_of(x.re, x.mod, stage_ctx[3].re.level_mod[j]);
       ring_d[0].lane[j][1] = coord_of(x.im, x.mod, stage_ctx[3].re.level_mod[j]);
-      ring_d[0].lane_rbar[j] = (j == 0) ? '0
-          : stage_ctx[3].re.rbar[rbar_index(ring_d[0].next_entry, LEVEL_W'(unsigned'(j)))];
+      ring_d[0].lane_rbar[j] = rbar_of(stage_ctx[3].re.rbar, ring_d[0].next_entry,
+                                       LEVEL_W'(unsigned'(j)));
     end
     if ((side_q[3].action == ACT_ENTER) || (side_q[3].action == ACT_HEAD)) begin
       ring_d[0].next.term = next_term;

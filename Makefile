@@ -103,8 +103,7 @@ COVERAGE_TESTS = $(UNIT_TESTS)
 COVERAGE_PLAN =
 coverage-run:
 	CCACHE_DIR=$(abspath $(BUILD))/ccache python3 dv/coverage/run_verilator.py --out $(COVERAGE) \
-	  --jobs $(JOBS) --random-init="$(RANDOM_INIT)" --known "$(KNOWN_ISSUES)" \
-	  --test-groups dv/top/tb_top_tests.svh $(COVERAGE_TESTS)
+	  --jobs $(JOBS) --random-init="$(RANDOM_INIT)" --known "$(KNOWN_ISSUES)" $(COVERAGE_TESTS)
 
 coverage:
 	$(MAKE) coverage-run; status=$$?; \

@@ -66,30 +66,6 @@ def parse_spec(spec, random_init):
             "build": tuple(build), "plusargs": plusargs, "rand": rand}
 
 
-def read_test_groups(path):
-    """Map each test name to the group of its TB_TOP_TEST arm."""
-    groups = {}
-    arm = re.compile(r'^\s*((?:"\w+"(?:,\s*)?)+):\s*`TB_TOP_TEST\((\d+),')
-    with open(path, encoding="utf-8") as handle:
-        for line in handle:
-            match = arm.match(line)
-            if match:
-                for name in re.findall(r'"(\w+)"', match.group(1)):
-                    groups[name] = int(match.group(2))
-    if not groups:
-        raise ValueError(f"{path}: no test groups found")
-    return groups
-
-
-def add_test_group(test, groups):
-    for plusarg in test["plusargs"]:
-        if plusarg.startswith("+test="):
-            name = plusarg[len("+test="):]
-            if name not in groups:
-                raise ValueError(f"{test['name']}: test {name} has no group")
-            test["build"] = tuple(sorted(test["build"] + (f"-GTEST_GROUP={groups[name]}",)))
-
-
 def build_name(test):
     suffix = "".join("_" + b[2:].replace("=", "_") for b in test["build"])
     return f"{test['top']}{suffix}"
@@ -148,7 +124,6 @@ def main():
     parser.add_argument("--known", default="", help="tests that fail as listed known issues")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", "900")))
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--test-groups", help="testbench file whose TB_TOP_TEST arms give the build groups")
     parser.add_argument("specs", nargs="+")
     args = parser.parse_args()
 
@@ -160,10 +135,6 @@ def main():
     random_init = [o for o in args.random_init.split(",") if o]
     known = set(args.known.split())
     tests = [parse_spec(s, random_init) for s in args.specs]
-    if args.test_groups:
-        groups = read_test_groups(args.test_groups)
-        for test in tests:
-            add_test_group(test, groups)
 
     # One build per file list, top and parameter set
     per_list = collections.Counter(t["filelist"] for t in tests)

@@ -4,8 +4,7 @@
 // memory and streamed in by two sources. Every LLR packet and status record
 // is checked against the reference model once the jobs of a test are done.
 module tb_top #(
-    parameter int HEALTH_COUNT_W = 32,
-    parameter int TEST_GROUP     = -1
+    parameter int HEALTH_COUNT_W = 32
 );
   import dsd_pkg::*;
   import tb_top_pkg::*;
@@ -395,22 +394,38 @@ module tb_top #(
     repeat (count) @(posedge clk);
   endtask
 
+  // Register accesses, out of line for Verilator like the scoreboard below
+  class register_bus;
+    static task write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
+      u_axil.write(addr, data);
+    endtask
+
+    static task read(logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data);
+      u_axil.read(addr, data);
+    endtask
+
+    static task check(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] mask, logic [31:0] value,
+                      string what);
+      logic [31:0] data;
+      u_axil.read(addr, data);
+      if ((data & mask) != (value & mask)) begin
+        fail($sformatf(
+             "%s: register %h reads %h, expected %h under mask %h", what, addr, data, value, mask));
+      end
+    endtask
+  endclass
+
   task automatic reg_write(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] data);
-    u_axil.write(addr, data);
+    register_bus::write(addr, data);
   endtask
 
   task automatic reg_read(logic [AXIL_ADDR_W-1:0] addr, output logic [31:0] data);
-    u_axil.read(addr, data);
+    register_bus::read(addr, data);
   endtask
 
   task automatic reg_expect(logic [AXIL_ADDR_W-1:0] addr, logic [31:0] mask, logic [31:0] value,
                             string what);
-    logic [31:0] data;
-    u_axil.read(addr, data);
-    if ((data & mask) != (value & mask)) begin
-      fail($sformatf(
-           "%s: register %h reads %h, expected %h under mask %h", what, addr, data, value, mask));
-    end
+    register_bus::check(addr, mask, value, what);
   endtask
 
   task automatic configure();
@@ -448,33 +463,39 @@ module tb_top #(
   endfunction
 
   // Write the descriptor into the ring and queue the packets at the sources
+  class job_submit;
+    static function void run(tb_job job, bit send_packets = 1);
+      int index;
+      logic [AXI_ADDR_W-1:0] addr;
+      job.encode();
+      job.reject = job.fields_bad();
+      if (job.reject) begin
+        job.has_packet = 0;
+        job.exp_code   = STATUS_FIELD_ERROR;
+      end
+      index = tail;
+      job.ring_index = index;
+      addr = RING_BASE + AXI_ADDR_W'(64 * index);
+      for (int beat = 0; beat < DESC_BEATS; beat++) begin
+        u_mem.write_word(addr + AXI_ADDR_W'(16 * beat), {
+                         job.desc_words[4*beat+3],
+                         job.desc_words[4*beat+2],
+                         job.desc_words[4*beat+1],
+                         job.desc_words[4*beat]
+                         });
+      end
+      if (send_packets) begin
+        foreach (job.chan_pkt[i]) u_chan.push(job.chan_pkt[i]);
+        foreach (job.rx_pkt[i]) u_rx.push(job.rx_pkt[i]);
+      end
+      if (!job.reject && job.y_beat.size() > 0) predict(job, ill_cond);
+      jobs.push_back(job);
+      tail = (tail + 1) % RING_SIZE;
+    endfunction
+  endclass
+
   function automatic void submit(tb_job job, bit send_packets = 1);
-    int index;
-    logic [AXI_ADDR_W-1:0] addr;
-    job.encode();
-    job.reject = job.fields_bad();
-    if (job.reject) begin
-      job.has_packet = 0;
-      job.exp_code   = STATUS_FIELD_ERROR;
-    end
-    index = tail;
-    job.ring_index = index;
-    addr = RING_BASE + AXI_ADDR_W'(64 * index);
-    for (int beat = 0; beat < DESC_BEATS; beat++) begin
-      u_mem.write_word(addr + AXI_ADDR_W'(16 * beat), {
-                       job.desc_words[4*beat+3],
-                       job.desc_words[4*beat+2],
-                       job.desc_words[4*beat+1],
-                       job.desc_words[4*beat]
-                       });
-    end
-    if (send_packets) begin
-      foreach (job.chan_pkt[i]) u_chan.push(job.chan_pkt[i]);
-      foreach (job.rx_pkt[i]) u_rx.push(job.rx_pkt[i]);
-    end
-    if (!job.reject && job.y_beat.size() > 0) predict(job, ill_cond);
-    jobs.push_back(job);
-    tail = (tail + 1) % RING_SIZE;
+    job_submit::run(job, send_packets);
   endfunction
 
   task automatic kick();
@@ -524,242 +545,258 @@ module tb_top #(
   int sink_consumed = 0;
   int status_consumed = 0;
 
-  // Split the sink's beats into packets at TLAST
-  function automatic void collect_packets();
-    while (sink_consumed < u_sink.beats.size()) begin
-      automatic int beat = sink_consumed;
-      int kept;
-      if (open_packet == null) open_packet = new();
-      kept = 0;
-      for (int i = 0; i < AXIS_BYTES; i++) begin
-        if (u_sink.beats[beat].keep[i]) begin
-          kept++;
-          open_packet.llr.push_back(u_sink.beats[beat].data[8*i+:8]);
-          open_packet.erased.push_back(u_sink.beats[beat].user[i]);
+  // The scoreboard is a class, because module functions are inlined at every
+  // call in Verilator while a class method is compiled once.
+  class scoreboard;
+    // Split the sink's beats into packets at TLAST
+    static function void collect_packets();
+      while (sink_consumed < u_sink.beats.size()) begin
+        automatic int beat = sink_consumed;
+        int kept;
+        if (open_packet == null) open_packet = new();
+        kept = 0;
+        for (int i = 0; i < AXIS_BYTES; i++) begin
+          if (u_sink.beats[beat].keep[i]) begin
+            kept++;
+            open_packet.llr.push_back(u_sink.beats[beat].data[8*i+:8]);
+            open_packet.erased.push_back(u_sink.beats[beat].user[i]);
+          end
+        end
+        if (!u_sink.beats[beat].last && kept != AXIS_BYTES) open_packet.keep_error = 1;
+        if (u_sink.beats[beat].last && kept == 0) begin
+          open_packet.zero_close = 1;
+          if (u_sink.beats[beat].user != 0) open_packet.keep_error = 1;
+        end
+        sink_consumed++;
+        if (u_sink.beats[beat].last) begin
+          packets.push_back(open_packet);
+          open_packet = null;
         end
       end
-      if (!u_sink.beats[beat].last && kept != AXIS_BYTES) open_packet.keep_error = 1;
-      if (u_sink.beats[beat].last && kept == 0) begin
-        open_packet.zero_close = 1;
-        if (u_sink.beats[beat].user != 0) open_packet.keep_error = 1;
-      end
-      sink_consumed++;
-      if (u_sink.beats[beat].last) begin
-        packets.push_back(open_packet);
-        open_packet = null;
-      end
-    end
-  endfunction
+    endfunction
 
-  // Status records from the memory, matched to jobs in ring order
-  function automatic void collect_statuses(int first_job);
-    for (int j = first_job; j < jobs.size(); j++) begin
-      tb_job job;
-      job = jobs[j];
-      if (!job.expect_status || job.got_status || job.checked) continue;
-      while (status_consumed < u_mem.write_log.size()) begin
-        logic [AXI_ADDR_W-1:0] addr;
-        logic [AXI_DATA_W-1:0] data;
-        addr = u_mem.write_log[status_consumed].addr;
-        data = u_mem.write_log[status_consumed].data;
-        if (addr != RING_BASE + AXI_ADDR_W'(64 * job.ring_index + STATUS_OFFSET)) begin
-          fail($sformatf(
-               "job %0d: status write to %h, expected ring entry %0d", job.seq, addr, job.ring_index
-               ));
+    // Status records from the memory, matched to jobs in ring order
+    static function void collect_statuses(int first_job);
+      for (int j = first_job; j < jobs.size(); j++) begin
+        tb_job job;
+        job = jobs[j];
+        if (!job.expect_status || job.got_status || job.checked) continue;
+        while (status_consumed < u_mem.write_log.size()) begin
+          logic [AXI_ADDR_W-1:0] addr;
+          logic [AXI_DATA_W-1:0] data;
+          addr = u_mem.write_log[status_consumed].addr;
+          data = u_mem.write_log[status_consumed].data;
+          if (addr != RING_BASE + AXI_ADDR_W'(64 * job.ring_index + STATUS_OFFSET)) begin
+            fail($sformatf(
+                 "job %0d: status write to %h, expected ring entry %0d", job.seq, addr, job.ring_index
+                 ));
+            status_consumed++;
+            break;
+          end
           status_consumed++;
+          if (u_mem.write_log[status_consumed-1].resp != 2'b00) begin
+            job.failed_writes++;
+            continue;
+          end
+          job.got_status = 1;
+          job.got_code = int'(data[3:0]);
+          job.got_output_res = int'(data[63:32]);
+          job.got_erased_res = int'(data[95:64]);
+          if (!data[8]) fail($sformatf("job %0d: status DONE bit clear", job.seq));
+          if (data[31:16] != 16'(job.seq)) begin
+            fail($sformatf("job %0d: status SEQ %0d", job.seq, data[31:16]));
+          end
+          if (data[7:4] != 0 || data[15:9] != 0 || data[127:96] != 0) begin
+            fail($sformatf("job %0d: reserved status bits set: %h", job.seq, data));
+          end
           break;
         end
-        status_consumed++;
-        if (u_mem.write_log[status_consumed-1].resp != 2'b00) begin
-          job.failed_writes++;
-          continue;
-        end
-        job.got_status = 1;
-        job.got_code = int'(data[3:0]);
-        job.got_output_res = int'(data[63:32]);
-        job.got_erased_res = int'(data[95:64]);
-        if (!data[8]) fail($sformatf("job %0d: status DONE bit clear", job.seq));
-        if (data[31:16] != 16'(job.seq)) begin
-          fail($sformatf("job %0d: status SEQ %0d", job.seq, data[31:16]));
-        end
-        if (data[7:4] != 0 || data[15:9] != 0 || data[127:96] != 0) begin
-          fail($sformatf("job %0d: reserved status bits set: %h", job.seq, data));
-        end
-        break;
       end
-    end
-  endfunction
+    endfunction
 
-  // One RE of a packet against the model, or as an erasure
-  function automatic bit re_matches(tb_job job, tb_packet packet, int re, int offset,
-                                    output bit erased);
-    int count;
-    bit all_zero;
-    bit all_flag;
-    bit none_flag;
-    bit same;
-    count = job.llrs_per_re();
-    all_zero = 1;
-    all_flag = 1;
-    none_flag = 1;
-    same = 1;
-    for (int i = 0; i < count; i++) begin
-      if (packet.llr[offset+i] != 0) all_zero = 0;
-      if (packet.erased[offset+i]) none_flag = 0;
-      else all_flag = 0;
-      if (job.model_valid && packet.llr[offset+i] != job.model_llr[re*count+i]) same = 0;
-    end
-    erased = all_flag;
-    if (all_flag) return all_zero;
-    if (!none_flag) return 0;
-    for (int i = 0; i < count; i++) begin
-      if (packet.llr[offset+i] == 8'h00 || packet.llr[offset+i] == 8'h80) return 0;
-    end
-    return same;
-  endfunction
-
-  function automatic void sign_count(tb_job job, tb_packet packet, int re, int offset);
-    int pos;
-    pos = offset;
-    for (int l = 0; l < job.out_layers(); l++) begin
-      for (int q = 0; q < bits_of(job.mod[l]); q++) begin
-        bit decided;
-        decided = packet.llr[pos][7];
-        sign_bits++;
-        if (decided != job.tx_bits[re][8*l+q]) sign_errors++;
-        pos++;
+    // One RE of a packet against the model, or as an erasure
+    static function bit re_matches(tb_job job, tb_packet packet, int re, int offset,
+                                      output bit erased);
+      int count;
+      bit all_zero;
+      bit all_flag;
+      bit none_flag;
+      bit same;
+      count = job.llrs_per_re();
+      all_zero = 1;
+      all_flag = 1;
+      none_flag = 1;
+      same = 1;
+      for (int i = 0; i < count; i++) begin
+        if (packet.llr[offset+i] != 0) all_zero = 0;
+        if (packet.erased[offset+i]) none_flag = 0;
+        else all_flag = 0;
+        if (job.model_valid && packet.llr[offset+i] != job.model_llr[re*count+i]) same = 0;
       end
-    end
-  endfunction
+      erased = all_flag;
+      if (all_flag) return all_zero;
+      if (!none_flag) return 0;
+      for (int i = 0; i < count; i++) begin
+        if (packet.llr[offset+i] == 8'h00 || packet.llr[offset+i] == 8'h80) return 0;
+      end
+      return same;
+    endfunction
 
-  function automatic void check_packet(tb_job job, tb_packet packet);
-    int count;
-    int res;
-    int erased_res;
-    bit abort_tail;
-    count = job.llrs_per_re();
-    checked_packets++;
-    if (packet.keep_error) fail($sformatf("job %0d: TKEEP or TUSER malformed", job.seq));
-    if (packet.zero_close && job.check_mode != CHECK_ABORT) begin
-      fail($sformatf("job %0d: packet closed by an empty beat", job.seq));
-    end
-    if (packet.llr.size() % count != 0) begin
-      fail($sformatf(
-           "job %0d: %0d LLRs is not a whole number of %0d-LLR REs",
-           job.seq,
-           packet.llr.size(),
-           count
-           ));
-      return;
-    end
-    res = packet.llr.size() / count;
-    if (job.check_mode == CHECK_EXACT && res != job.num_res()) begin
-      fail($sformatf("job %0d: packet holds %0d REs, expected %0d", job.seq, res, job.num_res()));
-    end
-    if (res > job.num_res()) begin
-      fail($sformatf("job %0d: packet holds %0d REs, job has %0d", job.seq, res, job.num_res()));
-      res = job.num_res();
-    end
-    if (job.got_status && job.got_output_res != res) begin
-      fail($sformatf(
-           "job %0d: status OUTPUT_RES %0d, packet holds %0d REs", job.seq, job.got_output_res, res
-           ));
-    end
-    erased_res = 0;
-    abort_tail = 0;
-    for (int re = 0; re < res; re++) begin
-      bit erased;
-      bit ok;
-      bit expect_erased;
-      ok = re_matches(job, packet, re, re * count, erased);
-      expect_erased = job.erase_missing[re] || (job.model_valid && job.model_erase[re]);
-      if (erased) erased_res++;
-      checked_res++;
-      if (job.check_mode == CHECK_ABORT && erased && !expect_erased) abort_tail = 1;
-      if (!ok) begin
+    static function void sign_count(tb_job job, tb_packet packet, int re, int offset);
+      int pos;
+      pos = offset;
+      for (int l = 0; l < job.out_layers(); l++) begin
+        for (int q = 0; q < bits_of(job.mod[l]); q++) begin
+          bit decided;
+          decided = packet.llr[pos][7];
+          sign_bits++;
+          if (decided != job.tx_bits[re][8*l+q]) sign_errors++;
+          pos++;
+        end
+      end
+    endfunction
+
+    static function void check_packet(tb_job job, tb_packet packet);
+      int count;
+      int res;
+      int erased_res;
+      bit abort_tail;
+      count = job.llrs_per_re();
+      checked_packets++;
+      if (packet.keep_error) fail($sformatf("job %0d: TKEEP or TUSER malformed", job.seq));
+      if (packet.zero_close && job.check_mode != CHECK_ABORT) begin
+        fail($sformatf("job %0d: packet closed by an empty beat", job.seq));
+      end
+      if (packet.llr.size() % count != 0) begin
         fail($sformatf(
-             "job %0d RE %0d: LLRs differ from the model (erased %0d)", job.seq, re, erased));
-        if (errors < 20) dump_re(job, packet, re, re * count);
-      end else if (erased != expect_erased && !job.erase_optional[re] &&
-                   !(job.check_mode == CHECK_ABORT && erased)) begin
+             "job %0d: %0d LLRs is not a whole number of %0d-LLR REs",
+             job.seq,
+             packet.llr.size(),
+             count
+             ));
+        return;
+      end
+      res = packet.llr.size() / count;
+      if (job.check_mode == CHECK_EXACT && res != job.num_res()) begin
+        fail($sformatf("job %0d: packet holds %0d REs, expected %0d", job.seq, res, job.num_res()));
+      end
+      if (res > job.num_res()) begin
+        fail($sformatf("job %0d: packet holds %0d REs, job has %0d", job.seq, res, job.num_res()));
+        res = job.num_res();
+      end
+      if (job.got_status && job.got_output_res != res) begin
         fail($sformatf(
-             "job %0d RE %0d: erased %0d, expected %0d", job.seq, re, erased, expect_erased));
-      end else if (abort_tail && !erased) begin
-        fail($sformatf("job %0d RE %0d: detected RE after abort erasures", job.seq, re));
+             "job %0d: status OUTPUT_RES %0d, packet holds %0d REs", job.seq, job.got_output_res, res
+             ));
       end
-      if (!erased && job.tx_bits.size() > re) sign_count(job, packet, re, re * count);
-    end
-    $display("job %0d: code %0d, %0d REs, %0d erased", job.seq, job.got_code, res, erased_res);
-    if (job.got_status && job.got_erased_res != erased_res) begin
-      fail($sformatf(
-           "job %0d: status ERASED_RES %0d, packet has %0d erased REs",
-           job.seq,
-           job.got_erased_res,
-           erased_res
-           ));
-    end
+      erased_res = 0;
+      abort_tail = 0;
+      for (int re = 0; re < res; re++) begin
+        bit erased;
+        bit ok;
+        bit expect_erased;
+        ok = re_matches(job, packet, re, re * count, erased);
+        expect_erased = job.erase_missing[re] || (job.model_valid && job.model_erase[re]);
+        if (erased) erased_res++;
+        checked_res++;
+        if (job.check_mode == CHECK_ABORT && erased && !expect_erased) abort_tail = 1;
+        if (!ok) begin
+          fail($sformatf(
+               "job %0d RE %0d: LLRs differ from the model (erased %0d)", job.seq, re, erased));
+          if (errors < 20) dump_re(job, packet, re, re * count);
+        end else if (erased != expect_erased && !job.erase_optional[re] &&
+                     !(job.check_mode == CHECK_ABORT && erased)) begin
+          fail($sformatf(
+               "job %0d RE %0d: erased %0d, expected %0d", job.seq, re, erased, expect_erased));
+        end else if (abort_tail && !erased) begin
+          fail($sformatf("job %0d RE %0d: detected RE after abort erasures", job.seq, re));
+        end
+        if (!erased && job.tx_bits.size() > re) sign_count(job, packet, re, re * count);
+      end
+      $display("job %0d: code %0d, %0d REs, %0d erased", job.seq, job.got_code, res, erased_res);
+      if (job.got_status && job.got_erased_res != erased_res) begin
+        fail($sformatf(
+             "job %0d: status ERASED_RES %0d, packet has %0d erased REs",
+             job.seq,
+             job.got_erased_res,
+             erased_res
+             ));
+      end
+    endfunction
+
+    static function void dump_re(tb_job job, tb_packet packet, int re, int offset);
+      string got;
+      string expected;
+      got = "";
+      expected = "";
+      for (int i = 0; i < job.llrs_per_re(); i++) begin
+        got = {
+          got, $sformatf(" %0d%s", $signed(packet.llr[offset+i]), packet.erased[offset+i] ? "e" : "")
+        };
+        if (job.model_valid) begin
+          expected = {expected, $sformatf(" %0d", $signed(job.model_llr[re*job.llrs_per_re()+i]))};
+        end
+      end
+      $display("  got     :%s", got);
+      $display("  expected:%s%s", expected,
+               (job.model_valid && job.model_erase[re]) ? " (erased)" : "");
+    endfunction
+
+    // Check every job from first_job on; packets go to jobs in ring order
+    static function void check_jobs(int first_job = 0);
+      collect_packets();
+      collect_statuses(first_job);
+      for (int j = first_job; j < jobs.size(); j++) begin
+        tb_job job;
+        int expected_packets;
+        job = jobs[j];
+        if (job.checked) continue;
+        job.checked = 1;
+        if (job.expect_status) begin
+          if (!job.got_status) begin
+            fail($sformatf("job %0d: no status written", job.seq));
+          end else if (job.got_code != job.exp_code &&
+                       !(job.check_mode == CHECK_ABORT && job.got_code == job.alt_code)) begin
+            fail($sformatf(
+                 "job %0d: status code %0d, expected %0d", job.seq, job.got_code, job.exp_code));
+          end
+          if (job.failed_writes != job.expect_failed_writes) begin
+            fail($sformatf(
+                 "job %0d: %0d failed status writes, expected %0d",
+                 job.seq,
+                 job.failed_writes,
+                 job.expect_failed_writes
+                 ));
+          end
+        end
+        expected_packets = job.has_packet ? job.packet_count : 0;
+        if (job.check_mode == CHECK_ABORT) expected_packets = (job.got_output_res > 0) ? 1 : 0;
+        if (job.reject && job.got_status && job.got_output_res != 0) begin
+          fail($sformatf("job %0d: rejected job reports %0d REs", job.seq, job.got_output_res));
+        end
+        for (int p = 0; p < expected_packets; p++) begin
+          if (packets.size() == 0) begin
+            fail($sformatf("job %0d: LLR packet missing", job.seq));
+            break;
+          end
+          check_packet(job, packets.pop_front());
+        end
+      end
+      if (packets.size() != 0) fail($sformatf("%0d LLR packets without a job", packets.size()));
+      while (packets.size() > 0) void'(packets.pop_front());
+    endfunction
+  endclass
+
+  function automatic void collect_packets();
+    scoreboard::collect_packets();
   endfunction
 
-  function automatic void dump_re(tb_job job, tb_packet packet, int re, int offset);
-    string got;
-    string expected;
-    got = "";
-    expected = "";
-    for (int i = 0; i < job.llrs_per_re(); i++) begin
-      got = {
-        got, $sformatf(" %0d%s", $signed(packet.llr[offset+i]), packet.erased[offset+i] ? "e" : "")
-      };
-      if (job.model_valid) begin
-        expected = {expected, $sformatf(" %0d", $signed(job.model_llr[re*job.llrs_per_re()+i]))};
-      end
-    end
-    $display("  got     :%s", got);
-    $display("  expected:%s%s", expected,
-             (job.model_valid && job.model_erase[re]) ? " (erased)" : "");
+  function automatic void collect_statuses(int first_job);
+    scoreboard::collect_statuses(first_job);
   endfunction
 
-  // Check every job from first_job on; packets go to jobs in ring order
   function automatic void check_jobs(int first_job = 0);
-    collect_packets();
-    collect_statuses(first_job);
-    for (int j = first_job; j < jobs.size(); j++) begin
-      tb_job job;
-      int expected_packets;
-      job = jobs[j];
-      if (job.checked) continue;
-      job.checked = 1;
-      if (job.expect_status) begin
-        if (!job.got_status) begin
-          fail($sformatf("job %0d: no status written", job.seq));
-        end else if (job.got_code != job.exp_code &&
-                     !(job.check_mode == CHECK_ABORT && job.got_code == job.alt_code)) begin
-          fail($sformatf(
-               "job %0d: status code %0d, expected %0d", job.seq, job.got_code, job.exp_code));
-        end
-        if (job.failed_writes != job.expect_failed_writes) begin
-          fail($sformatf(
-               "job %0d: %0d failed status writes, expected %0d",
-               job.seq,
-               job.failed_writes,
-               job.expect_failed_writes
-               ));
-        end
-      end
-      expected_packets = job.has_packet ? job.packet_count : 0;
-      if (job.check_mode == CHECK_ABORT) expected_packets = (job.got_output_res > 0) ? 1 : 0;
-      if (job.reject && job.got_status && job.got_output_res != 0) begin
-        fail($sformatf("job %0d: rejected job reports %0d REs", job.seq, job.got_output_res));
-      end
-      for (int p = 0; p < expected_packets; p++) begin
-        if (packets.size() == 0) begin
-          fail($sformatf("job %0d: LLR packet missing", job.seq));
-          break;
-        end
-        check_packet(job, packets.pop_front());
-      end
-    end
-    if (packets.size() != 0) fail($sformatf("%0d LLR packets without a job", packets.size()));
-    while (packets.size() > 0) void'(packets.pop_front());
+    scoreboard::check_jobs(first_job);
   endfunction
 
   // Cover points each test must hit, with +cover=NAME+NAME adding more

@@ -129,1514 +129,1520 @@ always @(posedge clk or negedge rst_n) begin
         dsd_model_pkg::dsd_model_input_timeout(fuzz_timeout_run.model_index);
         fuzz_timeout_run.timeout_declared = 1;
         fuzz_timeout_run = null;
-        fuzz_note("input_timeout");
+        fuzz_steps::fuzz_note("input_timeout");
       end
     end
   end
 end
 
-function automatic void fuzz_note(string name);
-  if (fuzz_events.exists(name)) fuzz_events[name]++;
-  else fuzz_events[name] = 1;
-endfunction
+// The helpers are static methods of one class, which Verilator compiles once
+// instead of inlining them at every call.
+class fuzz_steps;
+  static function void fuzz_note(string name);
+    if (fuzz_events.exists(name)) fuzz_events[name]++;
+    else fuzz_events[name] = 1;
+  endfunction
 
-function automatic int fuzz_count(string name);
-  return fuzz_events.exists(name) ? fuzz_events[name] : 0;
-endfunction
+  static function int fuzz_count(string name);
+    return fuzz_events.exists(name) ? fuzz_events[name] : 0;
+  endfunction
 
-// Events whose name contains a part, for the data kinds drawn in pairs
-function automatic int fuzz_count_part(string part);
-  int total;
-  total = 0;
-  foreach (fuzz_events[name]) begin
-    for (int i = 0; i + part.len() <= name.len(); i++) begin
-      if (name.substr(i, i + part.len() - 1) == part) begin
-        total += fuzz_events[name];
-        break;
+  // Events whose name contains a part, for the data kinds drawn in pairs
+  static function int fuzz_count_part(string part);
+    int total;
+    total = 0;
+    foreach (fuzz_events[name]) begin
+      for (int i = 0; i + part.len() <= name.len(); i++) begin
+        if (name.substr(i, i + part.len() - 1) == part) begin
+          total += fuzz_events[name];
+          break;
+        end
       end
     end
-  end
-  return total;
-endfunction
+    return total;
+  endfunction
 
-// Descriptor fields
+  // Descriptor fields
 
-function automatic void fuzz_shape(tb_job job);
-  job.nt = rng.range(1, 4);
-  job.ns = job.nt;
-  job.ni = 0;
-  foreach (job.mod[l]) job.mod[l] = rng.range(0, 3);
-  job.order = rng.range(0, 1);
-  job.cand = rng.range(0, 255);
-  job.sym_count = rng.chance(75) ? 1 : rng.range(2, 4);
-  job.sym_first = rng.chance(10) ? 14 - job.sym_count : rng.range(0, 14 - job.sym_count);
-  job.prb_count = rng.chance(50) ? rng.range(1, 3) : rng.range(1, 8);
-  case (rng.range(
-      0, 9
-  ))
-    0: job.prb_first = 273 - job.prb_count;
-    1: job.prb_first = 0;
-    default: job.prb_first = rng.range(0, 273 - job.prb_count);
-  endcase
-  case (rng.range(
-      0, 9
-  ))
-    0, 1: job.t1 = job.nt;
-    2, 3, 4, 5: job.t1 = rng.range(job.nt, 40);
-    default: job.t1 = rng.range(job.nt, 255);
-  endcase
-  foreach (job.b[l]) job.b[l] = (l < job.nt) ? rng.range(1, 8) : rng.range(0, 15);
-  case (rng.range(
-      0, 9
-  ))
-    0: job.llr_scale = 1;
-    1: job.llr_scale = 255;
-    default: job.llr_scale = rng.range(1, 255);
-  endcase
-  case (rng.range(
-      0, 9
-  ))
-    0: job.lmax = 1;
-    1, 2: job.lmax = rng.range(1, 256);
-    3: job.lmax = 65535;
-    default: job.lmax = rng.range(64, 64 * 64);
-  endcase
-  job.vote_n = rng.range(0, 255);
-  job.vbias = rng.range(0, 255);
-  job.group_prbs = rng.range(0, 511);
-  if (rng.chance(FUZZ_INTF_PERCENT)) fuzz_shape_intf(job);
-endfunction
+  static function void fuzz_shape(tb_job job);
+    job.nt = rng.range(1, 4);
+    job.ns = job.nt;
+    job.ni = 0;
+    foreach (job.mod[l]) job.mod[l] = rng.range(0, 3);
+    job.order = rng.range(0, 1);
+    job.cand = rng.range(0, 255);
+    job.sym_count = rng.chance(75) ? 1 : rng.range(2, 4);
+    job.sym_first = rng.chance(10) ? 14 - job.sym_count : rng.range(0, 14 - job.sym_count);
+    job.prb_count = rng.chance(50) ? rng.range(1, 3) : rng.range(1, 8);
+    case (rng.range(
+        0, 9
+    ))
+      0: job.prb_first = 273 - job.prb_count;
+      1: job.prb_first = 0;
+      default: job.prb_first = rng.range(0, 273 - job.prb_count);
+    endcase
+    case (rng.range(
+        0, 9
+    ))
+      0, 1: job.t1 = job.nt;
+      2, 3, 4, 5: job.t1 = rng.range(job.nt, 40);
+      default: job.t1 = rng.range(job.nt, 255);
+    endcase
+    foreach (job.b[l]) job.b[l] = (l < job.nt) ? rng.range(1, 8) : rng.range(0, 15);
+    case (rng.range(
+        0, 9
+    ))
+      0: job.llr_scale = 1;
+      1: job.llr_scale = 255;
+      default: job.llr_scale = rng.range(1, 255);
+    endcase
+    case (rng.range(
+        0, 9
+    ))
+      0: job.lmax = 1;
+      1, 2: job.lmax = rng.range(1, 256);
+      3: job.lmax = 65535;
+      default: job.lmax = rng.range(64, 64 * 64);
+    endcase
+    job.vote_n = rng.range(0, 255);
+    job.vbias = rng.range(0, 255);
+    job.group_prbs = rng.range(0, 511);
+    if (rng.chance(FUZZ_INTF_PERCENT)) fuzz_shape_intf(job);
+  endfunction
 
-// Interference mode within the interface chapter's limits
-function automatic void fuzz_shape_intf(tb_job job);
-  int cand[NI_MAX];
-  job.ni = rng.range(1, 2);
-  job.ns = rng.range(1, MAX_LAYERS - job.ni);
-  job.nt = job.ns + job.ni;
-  foreach (cand[i]) begin
-    do cand[i] = rng.range(0, 15); while (i < job.ni && set_size(cand[i]) < 2);
-  end
-  job.cand = cand[0] | (cand[1] << 4);
-  case (rng.range(
-      0, 9
-  ))
-    0: job.vote_n = 1;
-    1: job.vote_n = 64;
-    2, 3: job.vote_n = rng.range(1, 4);
-    default: job.vote_n = rng.range(4, 32);
-  endcase
-  case (rng.range(
-      0, 9
-  ))
-    0: job.vbias = 0;
-    1: job.vbias = 255;
-    2: job.vbias = rng.range(0, 255);
-    default: job.vbias = rng.range(0, 12);
-  endcase
-  case (rng.range(
-      0, 9
-  ))
-    0: job.group_prbs = 1;
-    1: job.group_prbs = 273;
-    2: job.group_prbs = job.prb_count;
-    default: job.group_prbs = rng.range(1, job.prb_count + 1);
-  endcase
-  case (rng.range(
-      0, 9
-  ))
-    0, 1: job.t1 = job.nt;
-    2, 3, 4, 5: job.t1 = rng.range(job.nt, 40);
-    default: job.t1 = rng.range(job.nt, 255);
-  endcase
-  foreach (job.b[l]) job.b[l] = (l >= job.ni && l < job.nt) ? rng.range(1, 8) : rng.range(0, 15);
+  // Interference mode within the interface chapter's limits
+  static function void fuzz_shape_intf(tb_job job);
+    int cand[NI_MAX];
+    job.ni = rng.range(1, 2);
+    job.ns = rng.range(1, MAX_LAYERS - job.ni);
+    job.nt = job.ns + job.ni;
+    foreach (cand[i]) begin
+      do cand[i] = rng.range(0, 15); while (i < job.ni && set_size(cand[i]) < 2);
+    end
+    job.cand = cand[0] | (cand[1] << 4);
+    case (rng.range(
+        0, 9
+    ))
+      0: job.vote_n = 1;
+      1: job.vote_n = 64;
+      2, 3: job.vote_n = rng.range(1, 4);
+      default: job.vote_n = rng.range(4, 32);
+    endcase
+    case (rng.range(
+        0, 9
+    ))
+      0: job.vbias = 0;
+      1: job.vbias = 255;
+      2: job.vbias = rng.range(0, 255);
+      default: job.vbias = rng.range(0, 12);
+    endcase
+    case (rng.range(
+        0, 9
+    ))
+      0: job.group_prbs = 1;
+      1: job.group_prbs = 273;
+      2: job.group_prbs = job.prb_count;
+      default: job.group_prbs = rng.range(1, job.prb_count + 1);
+    endcase
+    case (rng.range(
+        0, 9
+    ))
+      0, 1: job.t1 = job.nt;
+      2, 3, 4, 5: job.t1 = rng.range(job.nt, 40);
+      default: job.t1 = rng.range(job.nt, 255);
+    endcase
+    foreach (job.b[l]) job.b[l] = (l >= job.ni && l < job.nt) ? rng.range(1, 8) : rng.range(0, 15);
 
-  // the budget keeps room for two descents, and sometimes sits right on it
-  if (job.t1 + job.t2() < 2 * job.nt || (rng.chance(10) && 2 * job.nt - job.t2() >= job.nt)) begin
-    job.t1 = 2 * job.nt - job.t2();
-  end
-endfunction
+    // the budget keeps room for two descents, and sometimes sits right on it
+    if (job.t1 + job.t2() < 2 * job.nt || (rng.chance(10) && 2 * job.nt - job.t2() >= job.nt)) begin
+      job.t1 = 2 * job.nt - job.t2();
+    end
+  endfunction
 
-// One field out of its range, set after the packets are built so that they
-// keep a sane length whatever the descriptor claims. The last four cases
-// are fields that NI = 0 leaves unused, which must not reject the job.
-function automatic void fuzz_malform(fuzz_run run);
-  tb_job job;
-  string field;
-  int choice;
-  job = run.job;
-  choice = rng.range(0, 18);
-  if (job.ni > 0 && (choice inside {[5 : 6], [15 : 18]})) begin
-    fuzz_malform_intf(run, choice);
-    return;
-  end
-  case (choice)
-    0: begin
-      job.nt = rng.chance(50) ? 0 : rng.range(5, 7);
-      field  = "NT";
-    end
-    1: begin
-      job.ns = (rng.chance(50) || job.nt == 4) ? 0 : rng.range(job.nt + 1, 7);
-      field  = "NS";
-    end
-    2, 3: begin
-      job.ni = rng.range(1, 3);
-      job.ns = (rng.chance(70) && job.nt > job.ni) ? job.nt - job.ni : job.nt;
-      field  = "NI";
-    end
-    4: begin
-      job.t1 = rng.range(0, job.nt - 1);
-      field  = "T1";
-    end
-    5, 6: begin
-      job.b[rng.range(0, job.nt-1)] = rng.chance(30) ? 0 : rng.range(9, 15);
-      field = "B";
-    end
-    7: begin
-      job.llr_scale = 0;
-      field = "LLR_SCALE";
-    end
-    8: begin
-      job.lmax = 0;
-      field = "LMAX";
-    end
-    9: begin
-      job.sym_first = rng.range(14, 15);
-      field = "SYM_FIRST";
-    end
-    10: begin
-      job.sym_count = rng.chance(50) ? 0 : 15;
-      field = "SYM_COUNT";
-    end
-    11: begin
-      job.sym_first = rng.range(1, 13);
-      job.sym_count = rng.range(15 - job.sym_first, 14);
-      field = "SYM_SUM";
-    end
-    12: begin
-      job.prb_first = rng.range(273, 511);
-      field = "PRB_FIRST";
-    end
-    13: begin
-      job.prb_count = rng.chance(50) ? 0 : rng.range(274, 511);
-      field = "PRB_COUNT";
-    end
-    14: begin
-      job.prb_first = rng.range(1, 272);
-      job.prb_count = rng.range(274 - job.prb_first, 273);
-      field = "PRB_SUM";
-    end
-    15: begin
-      job.vote_n = rng.chance(50) ? 0 : rng.range(65, 255);
-      field = "N_UNUSED";
-    end
-    16: begin
-      job.group_prbs = rng.chance(50) ? 0 : rng.range(274, 511);
-      field = "G_UNUSED";
-    end
-    17: begin
-      job.cand = 0;
-      field = "CAND_UNUSED";
-    end
-    default: begin
-      if (job.nt < 4) job.b[3] = rng.chance(50) ? 0 : rng.range(9, 15);
-      field = "B_UNUSED";
-    end
-  endcase
-  fuzz_note({"desc_", field});
-  run.faults = {run.faults, " desc:", field};
-endfunction
-
-// Fields of interference mode out of range. I_B_UNUSED breaks the b_i of
-// an interferer level, which the budget ignores, so it must not reject.
-function automatic void fuzz_malform_intf(fuzz_run run, int choice);
-  tb_job job;
-  string field;
-  int interferer;
-  job = run.job;
-  interferer = rng.range(0, job.ni - 1);
-  case (choice)
-    5: begin
-      job.b[rng.range(job.ni, job.nt - 1)] = rng.chance(30) ? 0 : rng.range(9, 15);
-      field = "I_B";
-    end
-    6: begin
-      job.b[interferer] = rng.chance(30) ? 0 : rng.range(9, 15);
-      field = "I_B_UNUSED";
-    end
-    15: begin
-      job.vote_n = rng.chance(50) ? 0 : rng.range(65, 255);
-      field = "I_N";
-    end
-    16: begin
-      job.group_prbs = rng.chance(50) ? 0 : rng.range(274, 511);
-      field = "I_G";
-    end
-    17: begin
-      int set;
-      set = rng.chance(30) ? 0 : (1 << rng.range(0, 3));
-      job.cand = (job.cand & ~(15 << (4 * interferer))) | (set << (4 * interferer));
-      field = "I_CAND";
-    end
-    default: begin
-      // T1 = NT with b = 1 misses 2·NT only where NS(NS + 1)/2 < NT
-      if (job.ns * (job.ns + 1) / 2 < job.nt) begin
-        job.t1 = job.nt;
-        for (int l = job.ni; l < job.nt; l++) job.b[l] = 1;
-        field = "I_BUDGET";
-      end else begin
-        job.vote_n = 0;
-        field = "I_N";
-      end
-    end
-  endcase
-  fuzz_note({"desc_", field});
-  run.faults = {run.faults, " desc:", field};
-endfunction
-
-// Channel and samples, with the corner cases of the input side
-function automatic void fuzz_data(fuzz_run run);
-  tb_job job;
-  real   col_amp[MAX_LAYERS];
-  real   amp;
-  real   snr;
-  string kind;
-  job = run.job;
-  amp = 200.0 + 3000.0 * rng.uniform();
-  snr = 35.0 * rng.uniform();
-  foreach (col_amp[l]) col_amp[l] = amp;
-  kind = "plain";
-  case (rng.range(
-      0, 19
-  ))
-    0, 1: begin
-      col_amp[rng.range(0, job.nt-1)] = 0.0;
-      kind = "zero_column";
-    end
-    2: begin
-      col_amp[rng.range(0, job.nt-1)] = 0.5 + 2.0 * rng.uniform();
-      kind = "tiny_column";
-    end
-    3: begin
-      foreach (col_amp[l]) col_amp[l] = 8000.0 + 20000.0 * rng.uniform();
-      snr  = 40.0;
-      kind = "huge_channel";
-    end
-    default: ;
-  endcase
-  if (job.ni > 0) begin
-    intf_plan_groups(job);
-    for (int l = job.ns; l < job.nt; l++) begin
-      if (col_amp[l] == amp) col_amp[l] = amp * (10.0 ** ((20.0 * rng.uniform() - 10.0) / 20.0));
-    end
-  end
-  job.generate_random(rng, snr, col_amp, rng.chance(30) ? 0.9 * rng.uniform() : 0.0);
-  case (rng.range(
-      0, 11
-  ))
-    0: begin
-      for (int p = 0; p < job.num_prbs(); p++) if (rng.chance(50)) job.sigma2[p] = 0;
-      kind = {kind, "+sigma0"};
-    end
-    1: begin
-      for (int p = 0; p < job.num_prbs(); p++) if (rng.chance(50)) job.sat[p] = 1;
-      kind = {kind, "+saturated"};
-    end
-    2: begin
-      foreach (job.sigma2[p]) job.sigma2[p] = rng.range(1, 3);
-      kind = {kind, "+tiny_sigma2"};
-    end
-    3: begin
-      foreach (job.sigma2[p]) job.sigma2[p] = 32'hFFFF_FFFF;
-      kind = {kind, "+huge_sigma2"};
-    end
-    default: ;
-  endcase
-  fuzz_note({"data_", kind});
-  run.faults = {run.faults, " data:", kind};
-  job.build_packets();
-endfunction
-
-// A fault on one input packet of the job. Faults that leave the job waiting
-// for a later start bit are drawn only when a later job of the batch follows.
-function automatic void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, bit boundary_ok,
-                                          int forced = -1);
-  tb_job job;
-  beat_t pkt[$];
-  int size;
-  int prbs;
-  int choice;
-  int k;
-  string name;
-  job    = run.job;
-  pkt    = chan ? job.chan_pkt : job.rx_pkt;
-  size   = pkt.size();
-  prbs   = job.num_prbs();
-  k      = rng.range(1, size - 1);
-  choice = (forced >= 0) ? forced : rng.range(0, has_next ? 12 : 8);
-  if ((choice == 3 || choice == 7) && chan && prbs < 2) choice = 1;
-  if (choice == 4 && size < 3) choice = 1;
-  case (choice)
-    0: begin
-      while (pkt.size() > k) void'(pkt.pop_back());
-      pkt[k-1].last = 1;
-      name = "short";
-    end
-    1: begin
-      int extra;
-      extra = rng.range(1, 6);
-      pkt[size-1].last = 0;
-      for (int i = 0; i < extra; i++) begin
-        beat_t copy;
-        copy = pkt[rng.range(1, size-1)];
-        copy.last = (i == extra - 1);
-        pkt.push_back(copy);
-      end
-      name = "long";
-    end
-    2: begin
-      pkt[k-1].last = 1;
-      name = "extra_tlast";
-    end
-    3: begin
-      // a start bit inside the packet with this job's own number, so that
-      // the rest is a stale packet for the next job
-      if (chan) k = rng.range(1, prbs - 1) * BEATS_PER_PRB;
-      else pkt[k].user[16:1] = 16'(job.seq);
-      pkt[k].user[0] = 1'b1;
-      name = "extra_start";
-    end
-    4: begin
-      k = rng.range(1, size - 2);
-      pkt.delete(k);
-      name = "drop_beat";
-    end
-    5: begin
-      beat_t copy;
-      copy = pkt[k];
-      copy.last = 0;
-      pkt.insert(k, copy);
-      name = "dup_beat";
-    end
-    6, 7: begin
-      if (!chan) begin
-        name = "stale_copy";
-      end else if (choice == 7) begin
-        pkt[rng.range(1, prbs-1)*BEATS_PER_PRB].user[1] = 1'b0;
-        name = "header_clear";
-      end else begin
-        pkt[rng.range(1, BEATS_PER_PRB-1)+BEATS_PER_PRB*rng.range(0, prbs-1)].user[1] = 1'b1;
-        name = "header_set";
-      end
-    end
-    8: name = "stale_copy";
-    9: begin
-      pkt.delete();
-      run.framing = 1;
-      name = "lost";
-    end
-    10: begin
-      pkt[size-1].last = 0;
-      name = has_next ? "lost_tlast" : "lost_tlast_end";
-    end
-    11: begin
-      pkt[0].user[0] = 1'b0;
-      run.framing = 1;
-      name = "lost_start";
-    end
-    default: begin
-      int age;
-      age = rng.chance(30) ? 16 : rng.range(16, 32751);
-      if (boundary_ok && rng.chance(20)) age = 32767;
-      if (age == 32767) run.boundary = 1;
-      if (chan) pkt[0].data[63:48] = 16'(job.seq - age);
-      else pkt[0].user[16:1] = 16'(job.seq - age);
-      run.framing = 1;
-      name = "stale_own";
-    end
-  endcase
-  if (chan) run.chan_touched = 1;
-  else run.rx_touched = 1;
-  if (name == "stale_copy") begin
-    beat_t copy[$];
-    int age;
-    // At least the batch size old, so that no earlier job of the batch can
-    // take it for its own. The half-range boundary is drawn only where no
-    // abort can leave the packet to a later job, for which it is newer.
-    age = rng.range(16, 32751);
-    if (boundary_ok && rng.chance(20)) age = 32767;
-    if (age == 32767) run.boundary = 1;
-    copy = chan ? job.chan_pkt : job.rx_pkt;
-    if (chan) copy[0].data[63:48] = 16'(job.seq - age);
-    else copy[0].user[16:1] = 16'(job.seq - age);
-    if (chan) run.chan_before = copy;
-    else run.rx_before = copy;
-  end else begin
-    run.damaged = 1;
-    if (chan) job.chan_pkt = pkt;
-    else job.rx_pkt = pkt;
-  end
-  fuzz_note({chan ? "chan_" : "rx_", name});
-  run.faults = {run.faults, chan ? " chan:" : " rx:", name};
-endfunction
-
-// A newer packet ahead of job j: a copy of job j+d's own packet, so jobs j
-// to j+d-1 end as FRAMING_ERROR and job j+d takes the copy as its own
-function automatic void fuzz_newer(fuzz_run batch[$], int j, bit chan);
-  int d;
-  d = rng.range(1, 2);
-  if (j + d >= batch.size()) return;
-  for (int i = j; i <= j + d; i++) begin
-    if (chan ? batch[i].chan_touched : batch[i].rx_touched) return;
-    if (batch[i].boundary) return;
-  end
-  for (int i = j; i <= j + d; i++) begin
-    if (chan) batch[i].chan_touched = 1;
-    else batch[i].rx_touched = 1;
-  end
-  if (chan) batch[j].chan_before = batch[j+d].chan_clean;
-  else batch[j].rx_before = batch[j+d].rx_clean;
-  for (int i = j; i < j + d; i++) begin
-    batch[i].framing = 1;
-    batch[i].damaged = 1;
-    foreach (batch[i].must_erase[r]) begin
-      batch[i].must_erase[r] = 1;
-      batch[i].shifted[r] = 0;
-    end
-    batch[i].faults = {batch[i].faults, chan ? " chan:" : " rx:", $sformatf("newer%0d", d)};
-  end
-  fuzz_note($sformatf("%s_newer%0d", chan ? "chan" : "rx", d));
-endfunction
-
-// REs that the stimulus itself says must be erased, and REs whose input was
-// shifted by a lost or doubled beat, which only the status code can report
-function automatic void fuzz_mark(fuzz_run run);
-  tb_job job;
-  int res;
-  int chan_taken;
-  int rx_taken;
-  job = run.job;
-  res = job.num_res();
-  run.must_erase = new[res];
-  run.shifted = new[res];
-  foreach (run.must_erase[r]) begin
-    run.must_erase[r] = run.framing;
-    run.shifted[r] = 0;
-  end
-
-  // beats of each packet taken before it ends or is found misframed
-  chan_taken = 0;
-  for (int i = 0; i < job.chan_pkt.size() && i < job.num_prbs() * BEATS_PER_PRB; i++) begin
-    if (i > 0 && job.chan_pkt[i].user[0]) break;
-    if (job.chan_pkt[i].user[1] != (i % BEATS_PER_PRB == 0)) break;
-    chan_taken++;
-    if (job.chan_pkt[i].last) break;
-  end
-  rx_taken = 0;
-  for (int i = 0; i < job.rx_pkt.size() && i < res; i++) begin
-    if (i > 0 && job.rx_pkt[i].user[0]) break;
-    rx_taken++;
-    if (job.rx_pkt[i].last) break;
-  end
-  if (job.ni > 0) intf_mark_weak(job);
-  else mark_weak_columns(job);
-  for (int g = 0; g < job.num_prbs() * GROUPS_PER_PRB; g++) begin
-    int unit;
-    int header;
-    int last_beat;
-    bit group_shifted;
-    unit = g / GROUPS_PER_PRB;
-    last_beat = unit * BEATS_PER_PRB + 1 + NUM_RX * (g % GROUPS_PER_PRB) + NUM_RX - 1;
-    group_shifted = 0;
-    if (last_beat < chan_taken) begin
-      header = unit * BEATS_PER_PRB;
-      if (job.chan_pkt[header].data[32:0] != run.chan_clean[header].data[32:0]) group_shifted = 1;
-      for (int b = last_beat - NUM_RX + 1; b <= last_beat; b++) begin
-        if (job.chan_pkt[b].data != run.chan_clean[b].data) group_shifted = 1;
-      end
-    end
-    for (int s = 0; s < GROUP_RES; s++) begin
-      int re;
-      re = g * GROUP_RES + s;
-      if (last_beat >= chan_taken || re >= rx_taken) begin
-        run.must_erase[re] = 1;
-      end else if (group_shifted || job.rx_pkt[re].data != run.rx_clean[re].data) begin
-        run.shifted[re] = 1;
-      end else if (job.erase_missing[re] || job.sigma2[unit] == 0 || job.sat[unit]) begin
-        run.must_erase[re] = 1;
-      end
-    end
-  end
-endfunction
-
-// Erasures of a declared time-out, known only once the ports have shown it
-function automatic void fuzz_mark_timeout(fuzz_run run);
-  if (!run.timeout_declared || run.stall_unit < 1) return;
-  run.damaged = 1;
-  for (int re = run.stall_unit * RES_PER_PRB; re < run.job.num_res(); re++) begin
-    run.must_erase[re] = 1;
-    run.shifted[re] = 0;
-  end
-endfunction
-
-function automatic fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit boundary_ok,
-                                      bit end_tlast);
-  fuzz_run run;
-  tb_job   job;
-  bit      intf_shape;
-  run = new();
-  job = new_job();
-  run.job = job;
-  fuzz_shape(job);
-  fuzz_data(run);
-  run.chan_clean = job.chan_pkt;
-  run.rx_clean   = job.rx_pkt;
-  if (stall && job.num_prbs() > 1) begin
-    run.stall_unit = rng.range(1, job.num_prbs() - 1);
-    job.chan_pkt[run.stall_unit*BEATS_PER_PRB].delay = FUZZ_STALL;
-    job.rx_pkt[run.stall_unit*RES_PER_PRB].delay = FUZZ_STALL;
-    run.faults = {run.faults, $sformatf(" stall:unit%0d", run.stall_unit)};
-    fuzz_note("stall");
-  end else if (end_tlast) begin
-    // the last job of the batch loses TLAST, so only the time-out can end it
-    fuzz_stream_fault(run, rng.chance(50), 0, boundary_ok, 10);
-    run.timeout_end = 1;
-  end else if (faults_allowed && rng.chance(35)) begin
-    // A stale packet at the half-range boundary is newer for the next job. A
-    // fault on the other stream can end this job early and leave the stale
-    // packet to the next job, so the boundary goes only to a job with one fault.
-    bit chan;
-    bit second;
-    chan   = rng.chance(50);
-    second = rng.chance(15);
-    fuzz_stream_fault(run, chan, has_next, boundary_ok && !second);
-    if (second) fuzz_stream_fault(run, !chan, has_next, 0);
-  end
-  fuzz_mark(run);
-  intf_shape = job.ni > 0;
-  if (rng.chance(22)) fuzz_malform(run);
-  run.tb_reject = job.fields_bad();
-
-  // NI set by the malform can give a legal interference job, whose interferer
-  // columns are dropped rather than erased
-  if (job.ni > 0 && !intf_shape && !run.tb_reject) begin
-    foreach (job.erase_missing[r]) job.erase_missing[r] = 0;
-    fuzz_mark(run);
-  end
-  fuzz_drawn++;
-  if (job.ni > 0 && !run.tb_reject) begin
-    fuzz_intf_drawn++;
-    fuzz_note("intf_job");
-  end
-  return run;
-endfunction
-
-// Descriptor into the ring and the model, packets to the sources
-function automatic void fuzz_submit(fuzz_run run, bit reserved_bits);
-  tb_job job;
-  logic [AXI_ADDR_W-1:0] addr;
-  bit [DESC_W-1:0] desc;
-  job = run.job;
-  job.encode();
-  foreach (run.desc[w]) run.desc[w] = job.desc_words[w];
-  if (reserved_bits) begin
-    run.desc[0][31:16] = 16'(rng.next32());
-    run.desc[1] |= rng.next32() & 32'h0000_EC88;
-    run.desc[2][31:26] = 6'(rng.next32());
-    run.desc[5][31:9]  = 23'(rng.next32());
-    for (int w = 6; w < 16; w++) run.desc[w] = rng.next32();
-    fuzz_note("reserved_bits");
-  end
-  run.ring_index = tail;
-  run.ring_base = fuzz_ring_base;
-  addr = fuzz_ring_base + AXI_ADDR_W'(64 * tail);
-  for (int beat = 0; beat < DESC_BEATS; beat++) begin
-    u_mem.write_word(addr + AXI_ADDR_W'(16 * beat), {
-                     run.desc[4*beat+3], run.desc[4*beat+2], run.desc[4*beat+1], run.desc[4*beat]});
-  end
-  tail = (tail + 1) % fuzz_ring_size;
-  fuzz_push_run(run);
-  if (fuzz_trace) begin
-    $display("fuzz %0d: job %0d ring %0d run %0d word2 %h:%s", cycle, job.seq, run.ring_index,
-             run.model_index, run.desc[2], run.faults);
-  end
-endfunction
-
-function automatic void fuzz_push_run(fuzz_run run);
-  bit [DESC_W-1:0] desc;
-  foreach (run.desc[w]) desc[32*w+:32] = run.desc[w];
-  dsd_model_pkg::dsd_model_push_desc(desc);
-  run.model_index = fuzz_runs.size();
-  fuzz_runs.push_back(run);
-  foreach (run.chan_before[i]) u_chan.push(run.chan_before[i]);
-  foreach (run.job.chan_pkt[i]) u_chan.push(run.job.chan_pkt[i]);
-  foreach (run.rx_before[i]) u_rx.push(run.rx_before[i]);
-  foreach (run.job.rx_pkt[i]) u_rx.push(run.job.rx_pkt[i]);
-
-  // Hold back the later jobs of the batch until a planned status-write error has
-  // been served, so that the sender can send the re-run jobs ahead of them
-  if (run.hold_sources) begin
-    u_chan.limit = u_chan.accepted + u_chan.pending();
-    u_rx.limit = u_rx.accepted + u_rx.pending();
-  end
-endfunction
-
-function automatic void fuzz_lift_sources();
-  u_chan.limit = -1;
-  u_rx.limit = -1;
-  fuzz_lift_run = null;
-endfunction
-
-// Outputs
-
-function automatic void fuzz_collect();
-  while (fuzz_sink_pos < u_sink.beats.size()) begin
-    fuzz_beat_t beat;
-    beat.data = u_sink.beats[fuzz_sink_pos].data;
-    beat.keep = u_sink.beats[fuzz_sink_pos].keep;
-    beat.user = u_sink.beats[fuzz_sink_pos].user;
-    beat.last = u_sink.beats[fuzz_sink_pos].last;
-    fuzz_sink_pos++;
-    fuzz_open.push_back(beat);
-    if (beat.last) begin
-      fuzz_packets.push_back(fuzz_open);
-      fuzz_open.delete();
-    end
-  end
-  while (fuzz_log_pos < u_mem.write_log.size()) begin
-    fuzz_run run;
-    logic [AXI_ADDR_W-1:0] addr;
-    addr = u_mem.write_log[fuzz_log_pos].addr;
-    while (fuzz_status_ptr < fuzz_runs.size() && fuzz_runs[fuzz_status_ptr].no_status) begin
-      fuzz_status_ptr++;
-    end
-    if (fuzz_status_ptr >= fuzz_runs.size()) begin
-      fail($sformatf("status write to %h with no job left", addr));
-      fuzz_log_pos++;
-      continue;
-    end
-    run = fuzz_runs[fuzz_status_ptr];
-    if (addr != run.ring_base + AXI_ADDR_W'(64 * run.ring_index + STATUS_OFFSET)) begin
-      fail($sformatf(
-           "job %0d: status write to %h, expected ring entry %0d", run.job.seq, addr, run.ring_index
-           ));
-    end
-    run.has_write = 1;
-    run.status = u_mem.write_log[fuzz_log_pos].data;
-    run.resp = u_mem.write_log[fuzz_log_pos].resp;
-    if (fuzz_trace) begin
-      $display(
-          "fuzz %0d: status of job %0d written at %0d: code %0d, %0d REs, %0d erased, resp %0d",
-          cycle, run.job.seq, u_mem.write_log[fuzz_log_pos].cycle, run.status[3:0],
-          run.status[63:32], run.status[95:64], run.resp);
-    end
-    fuzz_log_pos++;
-    fuzz_status_ptr++;
-    if (run == fuzz_lift_run && run.resp == 2'b00) fuzz_lift_sources();
-  end
-endfunction
-
-// Kept LLRs and their erasure flags of a packet, in order
-function automatic void fuzz_flatten(fuzz_packet_t packet, ref logic [7:0] llr[$], ref bit flag[$],
-                                     output bit keep_error, output bit zero_close);
-  keep_error = 0;
-  zero_close = 0;
-  foreach (packet[b]) begin
-    int kept;
-    kept = 0;
-    for (int i = 0; i < AXIS_BYTES; i++) begin
-      if (packet[b].keep[i]) begin
-        if (kept != i) keep_error = 1;
-        kept++;
-        llr.push_back(packet[b].data[8*i+:8]);
-        flag.push_back(packet[b].user[i]);
-      end
-    end
-    if (!packet[b].last && kept != AXIS_BYTES) keep_error = 1;
-    if (packet[b].last && kept == 0) begin
-      zero_close = 1;
-      if (packet[b].user != 0) keep_error = 1;
-    end
-  end
-endfunction
-
-function automatic void fuzz_model_llrs(int index, ref logic [7:0] llr[$], ref bit flag[$]);
-  int beats;
-  beats = dsd_model_pkg::dsd_model_out_beats(index);
-  for (int b = 0; b < beats; b++) begin
-    bit [AXIS_W-1:0] data;
-    bit [AXIS_BYTES-1:0] keep;
-    bit [AXIS_LLRS-1:0] user;
-    bit last;
-    dsd_model_pkg::dsd_model_out_beat(index, b, data, keep, user, last);
-    for (int i = 0; i < AXIS_BYTES; i++) begin
-      if (keep[i]) begin
-        llr.push_back(data[8*i+:8]);
-        flag.push_back(user[i]);
-      end
-    end
-  end
-endfunction
-
-function automatic void fuzz_dump(fuzz_run run, string what, logic [7:0] got[$], bit got_flag[$],
-                                  logic [7:0] expected[$], bit expected_flag[$], int re);
-  string line;
-  int count;
-  if (!run.failed) fuzz_failed_runs++;
-  run.failed = 1;
-  fail($sformatf(
-       "job %0d (ring %0d, run %0d): %s", run.job.seq, run.ring_index, run.model_index, what));
-  if (fuzz_dumps >= FUZZ_MAX_DUMPS) return;
-  fuzz_dumps++;
-  $display("  faults:%s%s", run.faults, run.rerun ? " rerun" : "");
-  line = "";
-  for (int w = 0; w < 6; w++) line = {line, $sformatf(" %08h", run.desc[w])};
-  $display("  descriptor words 0-5:%s", line);
-  $display("  status %h", run.status);
-  if (re < 0) return;
-  count = run.job.llrs_per_re();
-  line  = "";
-  for (int i = re * count; i < (re + 1) * count && i < got.size(); i++)
-  line = {line, $sformatf(" %0d%s", $signed(got[i]), got_flag[i] ? "e" : "")};
-  $display("  RE %0d got     :%s", re, line);
-  line = "";
-  for (int i = re * count; i < (re + 1) * count && i < expected.size(); i++)
-  line = {line, $sformatf(" %0d%s", $signed(expected[i]), expected_flag[i] ? "e" : "")};
-  $display("  RE %0d expected:%s", re, line);
-endfunction
-
-function automatic void fuzz_fail(fuzz_run run, string what);
-  logic [7:0] none[$];
-  bit none_flag[$];
-  fuzz_dump(run, what, none, none_flag, none, none_flag, -1);
-endfunction
-
-// REs the stimulus says are corrupt, counted when they leave unflagged
-function automatic void fuzz_count_unflagged(fuzz_run run, logic [7:0] got[$], bit got_flag[$],
-                                             int code);
-  int count;
-  int bad;
-  count = run.job.llrs_per_re();
-  bad   = 0;
-  for (int re = 0; re < got.size() / count && re < run.must_erase.size(); re++) begin
-    for (int i = re * count; i < (re + 1) * count; i++) begin
-      if (got_flag[i]) continue;
-      if (run.must_erase[re]) bad++;
-      else if (run.shifted[re] && (code == STATUS_OK)) bad++;
-    end
-  end
-  if (run.damaged && code == STATUS_OK && !run.tb_reject) begin
-    fuzz_dump(run, "input was damaged but the code is OK", got, got_flag, got, got_flag, -1);
-  end
-  if (bad > 0) begin
-    fuzz_unflagged += bad;
-    fuzz_dump(run, $sformatf("%0d LLRs of corrupted REs left unflagged", bad), got, got_flag, got,
-              got_flag, -1);
-  end
-endfunction
-
-function automatic bit fuzz_pop_packet(fuzz_run run, output fuzz_packet_t packet);
-  if (fuzz_packets.size() == 0) begin
-    fuzz_fail(run, "LLR packet missing");
-    return 0;
-  end
-  packet = fuzz_packets.pop_front();
-  return 1;
-endfunction
-
-// A run that completed by itself: status and packet as the model says
-function automatic void fuzz_check_exact(fuzz_run run, int mask, bit [127:0] record);
-  int code;
-  code = int'(run.status[3:0]);
-  if (!mask[code]) begin
-    fuzz_fail(run, $sformatf("code %0d, the model allows %b", code, mask[6:0]));
-  end
-  if (run.tb_reject != (mask == (1 << STATUS_FIELD_ERROR))) begin
-    fuzz_fail(run, $sformatf(
-              "field checks: testbench rejects %0d, model mask %b", run.tb_reject, mask[6:0]));
-  end
-  if (run.status[127:4] != record[127:4]) begin
-    fuzz_fail(run, $sformatf("status record %h, model %h", run.status, record));
-  end
-  fuzz_check_packet(run, code);
-  if (run.job.ni > 0 && !run.tb_reject) fuzz_intf_checked++;
-endfunction
-
-// The run's LLR packet against the model's, byte for byte. The code is -1
-// for a run that left without a status write.
-function automatic void fuzz_check_packet(fuzz_run run, int code);
-  int beats;
-  fuzz_packet_t packet;
-  logic [7:0] got[$];
-  bit got_flag[$];
-  logic [7:0] expected[$];
-  bit expected_flag[$];
-  bit keep_error;
-  bit zero_close;
-  beats = dsd_model_pkg::dsd_model_out_beats(run.model_index);
-  if (beats < 0) return;
-  if (!fuzz_pop_packet(run, packet)) return;
-  fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
-  fuzz_model_llrs(run.model_index, expected, expected_flag);
-  if (keep_error || zero_close || packet.size() != beats) begin
-    fuzz_fail(run, $sformatf(
-              "packet of %0d beats (keep error %0d, empty close %0d), model %0d",
-              packet.size(),
-              keep_error,
-              zero_close,
-              beats
-              ));
-  end
-  if (got.size() != expected.size()) begin
-    fuzz_fail(run, $sformatf("%0d LLRs, model %0d", got.size(), expected.size()));
-  end else begin
-    int count;
-    count = run.job.llrs_per_re();
-    fuzz_llrs_compared += got.size();
-    for (int i = 0; i < got.size(); i++) begin
-      if (got[i] != expected[i] || got_flag[i] != expected_flag[i]) begin
-        fuzz_dump(run, $sformatf("LLR %0d differs from the model", i), got, got_flag, expected,
-                  expected_flag, i / count);
-        break;
-      end
-    end
-  end
-  fuzz_count_unflagged(run, got, got_flag, code);
-endfunction
-
-// A run ended by an abort: a prefix of the model's REs, then erasures only
-function automatic void fuzz_check_aborted(fuzz_run run, int mask, bit [127:0] record);
-  int output_res;
-  int erased_res;
-  int count;
-  int res;
-  int erased;
-  bit tail_erased;
-  fuzz_packet_t packet;
-  logic [7:0] got[$];
-  bit got_flag[$];
-  logic [7:0] expected[$];
-  bit expected_flag[$];
-  bit keep_error;
-  bit zero_close;
-  output_res = int'(run.status[63:32]);
-  erased_res = int'(run.status[95:64]);
-  if (!run.status[8] || run.status[31:16] != 16'(run.job.seq) || run.status[127:96] != 0 ||
-      run.status[7:4] != 0 || run.status[15:9] != 0) begin
-    fuzz_fail(run, "malformed status record of an aborted job");
-  end
-  if (output_res == 0) begin
-    if (erased_res != 0) fuzz_fail(run, "aborted: erased REs without output");
-    return;
-  end
-  if (run.tb_reject) begin
-    fuzz_fail(run, "aborted rejected job reports output");
-    return;
-  end
-  if (!fuzz_pop_packet(run, packet)) return;
-  fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
-  if (mask != 0) fuzz_model_llrs(run.model_index, expected, expected_flag);
-  else fuzz_rule_only++;
-  count = run.job.llrs_per_re();
-  res   = got.size() / count;
-  if (keep_error || got.size() % count != 0 || res > run.job.num_res() || res != output_res) begin
-    fuzz_fail(run, $sformatf(
-              "aborted packet: %0d LLRs, OUTPUT_RES %0d, keep error %0d",
-              got.size(),
-              output_res,
-              keep_error
-              ));
-    return;
-  end
-  erased = 0;
-  tail_erased = 0;
-  for (int re = 0; re < res; re++) begin
-    bit all_flag;
-    bit none_flag;
-    bit all_zero;
-    bit same;
-    all_flag = 1;
-    none_flag = 1;
-    all_zero = 1;
-    same = (expected.size() >= (re + 1) * count);
-    for (int i = re * count; i < (re + 1) * count; i++) begin
-      if (got_flag[i]) none_flag = 0;
-      else all_flag = 0;
-      if (got[i] != 0) all_zero = 0;
-      if (same && (got[i] != expected[i] || got_flag[i] != expected_flag[i])) same = 0;
-    end
-    if (all_flag) erased++;
-    if (same) fuzz_llrs_compared += count;
-    if (all_flag && all_zero) begin
-      if (expected.size() >= (re + 1) * count && !expected_flag[re*count]) tail_erased = 1;
-    end else if (!none_flag || tail_erased || (mask != 0 && !same)) begin
-      fuzz_dump(run, $sformatf("aborted packet RE %0d is neither the model's nor an erasure", re),
-                got, got_flag, expected, expected_flag, re);
-      break;
-    end
-  end
-  if (erased != erased_res) begin
-    fuzz_fail(run, $sformatf("aborted: ERASED_RES %0d, packet has %0d", erased_res, erased));
-  end
-  fuzz_count_unflagged(run, got, got_flag, STATUS_ABORTED);
-endfunction
-
-// Check every run whose status and model result are known, in ring order.
-// With flush set, what is left is given up (reset) or checked by rule.
-function automatic void fuzz_progress(bit flush);
-  fuzz_collect();
-  void'(dsd_model_pkg::dsd_model_run());
-  while (fuzz_next_check < fuzz_runs.size()) begin
-    fuzz_run run;
-    bit [127:0] record;
-    int mask;
-    int code;
-    run = fuzz_runs[fuzz_next_check];
-    if (run.no_status) begin
-      mask = dsd_model_pkg::dsd_model_job_status(run.model_index, record);
-      if (mask == 0) begin
-        if (!flush) break;
-        fuzz_fail(run, "left without a status write, but the model cannot decide it");
-      end else begin
-        fuzz_check_packet(run, -1);
-      end
-      fuzz_note("no_status_checked");
-      fuzz_packet_only++;
-      fuzz_next_check++;
-      continue;
-    end
-    if (!run.has_write) break;
-    mask = dsd_model_pkg::dsd_model_job_status(run.model_index, record);
-    code = int'(run.status[3:0]);
-    fuzz_mark_timeout(run);
-    if (code == STATUS_ABORTED) begin
-      if (mask == 0 && !flush) break;
-      fuzz_check_aborted(run, mask, record);
-    end else if (mask == 0) begin
-      if (!flush) break;
-      fuzz_fail(run, $sformatf("completed with code %0d but the model cannot decide it", code));
-    end else begin
-      fuzz_check_exact(run, mask, record);
-    end
-    if (run.resp != 2'b00) fuzz_note("failed_status_write_checked");
-    fuzz_by_code[code]++;
-    fuzz_checked++;
-    fuzz_next_check++;
-  end
-endfunction
-
-// Runs that have not written a status, given up at the end of the test
-function automatic void fuzz_abandon_rest();
-  fuzz_abandoned += fuzz_runs.size() - fuzz_next_check;
-  fuzz_next_check = fuzz_runs.size();
-endfunction
-
-// Events during a batch
-
-task automatic fuzz_serve_irq();
-  logic [31:0] status;
-  logic [31:0] ctrl;
-  reg_read(REG_IRQ_STATUS, status);
-  if (status == 0) return;
-  irq_seen |= int'(status);
-  reg_write(REG_IRQ_STATUS, status);
-  if (status[IRQ_ABORT_DONE]) begin
-    reg_expect(REG_CTRL, 32'h3, 32'h0, "CTRL after ABORT_DONE");
-  end
-  if (status[IRQ_BUS_ERROR]) begin
-    // a later CTRL write of the abort sets ENABLE again, so check only without one
-    reg_read(REG_CTRL, ctrl);
-    if (ctrl[0] && !fuzz_abort_written) fail("CTRL.ENABLE still set after a bus error");
-    fuzz_collect();
-    for (int i = 0; i < fuzz_runs.size(); i++) begin
-      if (fuzz_runs[i].has_write && fuzz_runs[i].resp != 2'b00 && !fuzz_runs[i].rerun) begin
-        fuzz_rerun_after(i);
-      end
-    end
-  end
-  if (status[IRQ_ABORT_DONE] || status[IRQ_BUS_ERROR]) reg_write(REG_CTRL, 32'h1);
-  // a fetch error keeps the later jobs held until the planned status-write error has come
-  if (fuzz_lift_run != null && fuzz_lift_run.rerun) fuzz_lift_sources();
-endtask
-
-// The status write of run number failed got an error response. That job and
-// the job behind it in the table are fetched again after the restart, so the
-// sender sends their packets again ahead of every later job.
-task automatic fuzz_rerun_after(int failed);
-  logic [31:0] status;
-  longint start;
-  int last;
-  int at;
-  beat_t chan_again[$];
-  beat_t rx_again[$];
-  fuzz_runs[failed].rerun = 1;
-
-  // wait until the job table is empty, then the model shows which runs took their input
-  start = cycle;
-  do begin
-    reg_read(REG_STATUS, status);
-    if (cycle - start > FUZZ_BATCH_LIMIT) begin
-      fail("the job table did not empty after a failed status write");
+  // One field out of its range, set after the packets are built so that they
+  // keep a sane length whatever the descriptor claims. The last four cases
+  // are fields that NI = 0 leaves unused, which must not reject the job.
+  static function void fuzz_malform(fuzz_run run);
+    tb_job job;
+    string field;
+    int choice;
+    job = run.job;
+    choice = rng.range(0, 18);
+    if (job.ni > 0 && (choice inside {[5 : 6], [15 : 18]})) begin
+      fuzz_malform_intf(run, choice);
       return;
     end
-  end while (status[0]);
-  fuzz_collect();
-  void'(dsd_model_pkg::dsd_model_run());
-  last = failed;
-  if (failed + 1 < fuzz_runs.size()) begin
-    bit [127:0] record;
-    if (dsd_model_pkg::dsd_model_job_status(failed + 1, record) != 0) begin
-      last = failed + 1;
-      fuzz_runs[last].no_status = 1;
-      fuzz_runs[last].rerun = 1;
-      fuzz_note("status_write_error_behind");
-      if (fuzz_runs[last].has_write) fail("a job behind a failed status write wrote its status");
+    case (choice)
+      0: begin
+        job.nt = rng.chance(50) ? 0 : rng.range(5, 7);
+        field  = "NT";
+      end
+      1: begin
+        job.ns = (rng.chance(50) || job.nt == 4) ? 0 : rng.range(job.nt + 1, 7);
+        field  = "NS";
+      end
+      2, 3: begin
+        job.ni = rng.range(1, 3);
+        job.ns = (rng.chance(70) && job.nt > job.ni) ? job.nt - job.ni : job.nt;
+        field  = "NI";
+      end
+      4: begin
+        job.t1 = rng.range(0, job.nt - 1);
+        field  = "T1";
+      end
+      5, 6: begin
+        job.b[rng.range(0, job.nt-1)] = rng.chance(30) ? 0 : rng.range(9, 15);
+        field = "B";
+      end
+      7: begin
+        job.llr_scale = 0;
+        field = "LLR_SCALE";
+      end
+      8: begin
+        job.lmax = 0;
+        field = "LMAX";
+      end
+      9: begin
+        job.sym_first = rng.range(14, 15);
+        field = "SYM_FIRST";
+      end
+      10: begin
+        job.sym_count = rng.chance(50) ? 0 : 15;
+        field = "SYM_COUNT";
+      end
+      11: begin
+        job.sym_first = rng.range(1, 13);
+        job.sym_count = rng.range(15 - job.sym_first, 14);
+        field = "SYM_SUM";
+      end
+      12: begin
+        job.prb_first = rng.range(273, 511);
+        field = "PRB_FIRST";
+      end
+      13: begin
+        job.prb_count = rng.chance(50) ? 0 : rng.range(274, 511);
+        field = "PRB_COUNT";
+      end
+      14: begin
+        job.prb_first = rng.range(1, 272);
+        job.prb_count = rng.range(274 - job.prb_first, 273);
+        field = "PRB_SUM";
+      end
+      15: begin
+        job.vote_n = rng.chance(50) ? 0 : rng.range(65, 255);
+        field = "N_UNUSED";
+      end
+      16: begin
+        job.group_prbs = rng.chance(50) ? 0 : rng.range(274, 511);
+        field = "G_UNUSED";
+      end
+      17: begin
+        job.cand = 0;
+        field = "CAND_UNUSED";
+      end
+      default: begin
+        if (job.nt < 4) job.b[3] = rng.chance(50) ? 0 : rng.range(9, 15);
+        field = "B_UNUSED";
+      end
+    endcase
+    fuzz_note({"desc_", field});
+    run.faults = {run.faults, " desc:", field};
+  endfunction
+
+  // Fields of interference mode out of range. I_B_UNUSED breaks the b_i of
+  // an interferer level, which the budget ignores, so it must not reject.
+  static function void fuzz_malform_intf(fuzz_run run, int choice);
+    tb_job job;
+    string field;
+    int interferer;
+    job = run.job;
+    interferer = rng.range(0, job.ni - 1);
+    case (choice)
+      5: begin
+        job.b[rng.range(job.ni, job.nt - 1)] = rng.chance(30) ? 0 : rng.range(9, 15);
+        field = "I_B";
+      end
+      6: begin
+        job.b[interferer] = rng.chance(30) ? 0 : rng.range(9, 15);
+        field = "I_B_UNUSED";
+      end
+      15: begin
+        job.vote_n = rng.chance(50) ? 0 : rng.range(65, 255);
+        field = "I_N";
+      end
+      16: begin
+        job.group_prbs = rng.chance(50) ? 0 : rng.range(274, 511);
+        field = "I_G";
+      end
+      17: begin
+        int set;
+        set = rng.chance(30) ? 0 : (1 << rng.range(0, 3));
+        job.cand = (job.cand & ~(15 << (4 * interferer))) | (set << (4 * interferer));
+        field = "I_CAND";
+      end
+      default: begin
+        // T1 = NT with b = 1 misses 2·NT only where NS(NS + 1)/2 < NT
+        if (job.ns * (job.ns + 1) / 2 < job.nt) begin
+          job.t1 = job.nt;
+          for (int l = job.ni; l < job.nt; l++) job.b[l] = 1;
+          field = "I_BUDGET";
+        end else begin
+          job.vote_n = 0;
+          field = "I_N";
+        end
+      end
+    endcase
+    fuzz_note({"desc_", field});
+    run.faults = {run.faults, " desc:", field};
+  endfunction
+
+  // Channel and samples, with the corner cases of the input side
+  static function void fuzz_data(fuzz_run run);
+    tb_job job;
+    real   col_amp[MAX_LAYERS];
+    real   amp;
+    real   snr;
+    string kind;
+    job = run.job;
+    amp = 200.0 + 3000.0 * rng.uniform();
+    snr = 35.0 * rng.uniform();
+    foreach (col_amp[l]) col_amp[l] = amp;
+    kind = "plain";
+    case (rng.range(
+        0, 19
+    ))
+      0, 1: begin
+        col_amp[rng.range(0, job.nt-1)] = 0.0;
+        kind = "zero_column";
+      end
+      2: begin
+        col_amp[rng.range(0, job.nt-1)] = 0.5 + 2.0 * rng.uniform();
+        kind = "tiny_column";
+      end
+      3: begin
+        foreach (col_amp[l]) col_amp[l] = 8000.0 + 20000.0 * rng.uniform();
+        snr  = 40.0;
+        kind = "huge_channel";
+      end
+      default: ;
+    endcase
+    if (job.ni > 0) begin
+      intf_plan_groups(job);
+      for (int l = job.ns; l < job.nt; l++) begin
+        if (col_amp[l] == amp) col_amp[l] = amp * (10.0 ** ((20.0 * rng.uniform() - 10.0) / 20.0));
+      end
     end
-  end
+    job.generate_random(rng, snr, col_amp, rng.chance(30) ? 0.9 * rng.uniform() : 0.0);
+    case (rng.range(
+        0, 11
+    ))
+      0: begin
+        for (int p = 0; p < job.num_prbs(); p++) if (rng.chance(50)) job.sigma2[p] = 0;
+        kind = {kind, "+sigma0"};
+      end
+      1: begin
+        for (int p = 0; p < job.num_prbs(); p++) if (rng.chance(50)) job.sat[p] = 1;
+        kind = {kind, "+saturated"};
+      end
+      2: begin
+        foreach (job.sigma2[p]) job.sigma2[p] = rng.range(1, 3);
+        kind = {kind, "+tiny_sigma2"};
+      end
+      3: begin
+        foreach (job.sigma2[p]) job.sigma2[p] = 32'hFFFF_FFFF;
+        kind = {kind, "+huge_sigma2"};
+      end
+      default: ;
+    endcase
+    fuzz_note({"data_", kind});
+    run.faults = {run.faults, " data:", kind};
+    job.build_packets();
+  endfunction
 
-  // the model takes the runs again in the block's order
-  at = last + 1;
-  for (int i = failed; i <= last; i++) begin
-    fuzz_run old;
-    fuzz_run again;
-    bit [DESC_W-1:0] desc;
-    old = fuzz_runs[i];
-    again = new();
-    again.job = old.job;
-    again.ring_index = old.ring_index;
-    again.ring_base = old.ring_base;
-    again.desc = old.desc;
-    again.chan_before = old.chan_before;
-    again.rx_before = old.rx_before;
-    again.tb_reject = old.tb_reject;
-    again.must_erase = new[old.must_erase.size()];
-    again.shifted = new[old.shifted.size()];
-    again.faults = old.faults;
-    again.rerun = 1;
-    foreach (again.desc[w]) desc[32*w+:32] = again.desc[w];
-    if (dsd_model_pkg::dsd_model_insert_desc(at, desc) == 0) fail("model refused a re-run job");
-    fuzz_runs.insert(at, again);
-    at++;
-    foreach (again.chan_before[b]) chan_again.push_back(again.chan_before[b]);
-    foreach (again.job.chan_pkt[b]) chan_again.push_back(again.job.chan_pkt[b]);
-    foreach (again.rx_before[b]) rx_again.push_back(again.rx_before[b]);
-    foreach (again.job.rx_pkt[b]) rx_again.push_back(again.job.rx_pkt[b]);
-  end
-  foreach (fuzz_runs[i]) fuzz_runs[i].model_index = i;
-  if (fuzz_status_ptr == last + 1 || fuzz_status_ptr == failed + 1) fuzz_status_ptr = last + 1;
-  else fail($sformatf("status writes out of step after a failed one (%0d, %0d)", fuzz_status_ptr, last));
+  // A fault on one input packet of the job. Faults that leave the job waiting
+  // for a later start bit are drawn only when a later job of the batch follows.
+  static function void fuzz_stream_fault(fuzz_run run, bit chan, bit has_next, bit boundary_ok,
+                                            int forced = -1);
+    tb_job job;
+    beat_t pkt[$];
+    int size;
+    int prbs;
+    int choice;
+    int k;
+    string name;
+    job    = run.job;
+    pkt    = chan ? job.chan_pkt : job.rx_pkt;
+    size   = pkt.size();
+    prbs   = job.num_prbs();
+    k      = rng.range(1, size - 1);
+    choice = (forced >= 0) ? forced : rng.range(0, has_next ? 12 : 8);
+    if ((choice == 3 || choice == 7) && chan && prbs < 2) choice = 1;
+    if (choice == 4 && size < 3) choice = 1;
+    case (choice)
+      0: begin
+        while (pkt.size() > k) void'(pkt.pop_back());
+        pkt[k-1].last = 1;
+        name = "short";
+      end
+      1: begin
+        int extra;
+        extra = rng.range(1, 6);
+        pkt[size-1].last = 0;
+        for (int i = 0; i < extra; i++) begin
+          beat_t copy;
+          copy = pkt[rng.range(1, size-1)];
+          copy.last = (i == extra - 1);
+          pkt.push_back(copy);
+        end
+        name = "long";
+      end
+      2: begin
+        pkt[k-1].last = 1;
+        name = "extra_tlast";
+      end
+      3: begin
+        // a start bit inside the packet with this job's own number, so that
+        // the rest is a stale packet for the next job
+        if (chan) k = rng.range(1, prbs - 1) * BEATS_PER_PRB;
+        else pkt[k].user[16:1] = 16'(job.seq);
+        pkt[k].user[0] = 1'b1;
+        name = "extra_start";
+      end
+      4: begin
+        k = rng.range(1, size - 2);
+        pkt.delete(k);
+        name = "drop_beat";
+      end
+      5: begin
+        beat_t copy;
+        copy = pkt[k];
+        copy.last = 0;
+        pkt.insert(k, copy);
+        name = "dup_beat";
+      end
+      6, 7: begin
+        if (!chan) begin
+          name = "stale_copy";
+        end else if (choice == 7) begin
+          pkt[rng.range(1, prbs-1)*BEATS_PER_PRB].user[1] = 1'b0;
+          name = "header_clear";
+        end else begin
+          pkt[rng.range(1, BEATS_PER_PRB-1)+BEATS_PER_PRB*rng.range(0, prbs-1)].user[1] = 1'b1;
+          name = "header_set";
+        end
+      end
+      8: name = "stale_copy";
+      9: begin
+        pkt.delete();
+        run.framing = 1;
+        name = "lost";
+      end
+      10: begin
+        pkt[size-1].last = 0;
+        name = has_next ? "lost_tlast" : "lost_tlast_end";
+      end
+      11: begin
+        pkt[0].user[0] = 1'b0;
+        run.framing = 1;
+        name = "lost_start";
+      end
+      default: begin
+        int age;
+        age = rng.chance(30) ? 16 : rng.range(16, 32751);
+        if (boundary_ok && rng.chance(20)) age = 32767;
+        if (age == 32767) run.boundary = 1;
+        if (chan) pkt[0].data[63:48] = 16'(job.seq - age);
+        else pkt[0].user[16:1] = 16'(job.seq - age);
+        run.framing = 1;
+        name = "stale_own";
+      end
+    endcase
+    if (chan) run.chan_touched = 1;
+    else run.rx_touched = 1;
+    if (name == "stale_copy") begin
+      beat_t copy[$];
+      int age;
+      // At least the batch size old, so that no earlier job of the batch can
+      // take it for its own. The half-range boundary is drawn only where no
+      // abort can leave the packet to a later job, for which it is newer.
+      age = rng.range(16, 32751);
+      if (boundary_ok && rng.chance(20)) age = 32767;
+      if (age == 32767) run.boundary = 1;
+      copy = chan ? job.chan_pkt : job.rx_pkt;
+      if (chan) copy[0].data[63:48] = 16'(job.seq - age);
+      else copy[0].user[16:1] = 16'(job.seq - age);
+      if (chan) run.chan_before = copy;
+      else run.rx_before = copy;
+    end else begin
+      run.damaged = 1;
+      if (chan) job.chan_pkt = pkt;
+      else job.rx_pkt = pkt;
+    end
+    fuzz_note({chan ? "chan_" : "rx_", name});
+    run.faults = {run.faults, chan ? " chan:" : " rx:", name};
+  endfunction
 
-  // A beat the source already shows must stay in front, so the resent packets go behind it
-  @(negedge clk);
-  for (int b = chan_again.size() - 1; b >= 0; b--) u_chan.queue.insert(u_chan.tvalid ? 1 : 0, chan_again[b]);
-  for (int b = rx_again.size() - 1; b >= 0; b--) u_rx.queue.insert(u_rx.tvalid ? 1 : 0, rx_again[b]);
-  if (u_chan.tvalid || u_rx.tvalid) fuzz_note("rerun_behind_shown_beat");
-  if (fuzz_trace) begin
-    $display("fuzz %0d: runs %0d to %0d again, chan shown %0d, rx shown %0d", cycle, failed, last,
-             u_chan.tvalid, u_rx.tvalid);
-  end
-endtask
+  // A newer packet ahead of job j: a copy of job j+d's own packet, so jobs j
+  // to j+d-1 end as FRAMING_ERROR and job j+d takes the copy as its own
+  static function void fuzz_newer(fuzz_run batch[$], int j, bit chan);
+    int d;
+    d = rng.range(1, 2);
+    if (j + d >= batch.size()) return;
+    for (int i = j; i <= j + d; i++) begin
+      if (chan ? batch[i].chan_touched : batch[i].rx_touched) return;
+      if (batch[i].boundary) return;
+    end
+    for (int i = j; i <= j + d; i++) begin
+      if (chan) batch[i].chan_touched = 1;
+      else batch[i].rx_touched = 1;
+    end
+    if (chan) batch[j].chan_before = batch[j+d].chan_clean;
+    else batch[j].rx_before = batch[j+d].rx_clean;
+    for (int i = j; i < j + d; i++) begin
+      batch[i].framing = 1;
+      batch[i].damaged = 1;
+      foreach (batch[i].must_erase[r]) begin
+        batch[i].must_erase[r] = 1;
+        batch[i].shifted[r] = 0;
+      end
+      batch[i].faults = {batch[i].faults, chan ? " chan:" : " rx:", $sformatf("newer%0d", d)};
+    end
+    fuzz_note($sformatf("%s_newer%0d", chan ? "chan" : "rx", d));
+  endfunction
 
-task automatic fuzz_abort();
-  logic [31:0] ctrl;
-  fuzz_abort_written = 1;
-  if (fuzz_trace) $display("fuzz %0d: abort", cycle);
-  reg_write(REG_CTRL, 32'h3);
-  reg_read(REG_CTRL, ctrl);
-  // an abort with an empty table is ignored and leaves ENABLE set
-  if (ctrl[1:0] == 2'b01) fuzz_note("abort_ignored");
-  else fuzz_note("abort");
-endtask
+  // REs that the stimulus itself says must be erased, and REs whose input was
+  // shifted by a lost or doubled beat, which only the status code can report
+  static function void fuzz_mark(fuzz_run run);
+    tb_job job;
+    int res;
+    int chan_taken;
+    int rx_taken;
+    job = run.job;
+    res = job.num_res();
+    run.must_erase = new[res];
+    run.shifted = new[res];
+    foreach (run.must_erase[r]) begin
+      run.must_erase[r] = run.framing;
+      run.shifted[r] = 0;
+    end
 
-// Reset of the block and of every peer, then an access in the first cycle
-task automatic fuzz_reset(string why);
-  logic [31:0] data;
-  beat_t chan_rest[$];
-  beat_t rx_rest[$];
-  if (fuzz_trace) $display("fuzz %0d: %s", cycle, why);
+    // beats of each packet taken before it ends or is found misframed
+    chan_taken = 0;
+    for (int i = 0; i < job.chan_pkt.size() && i < job.num_prbs() * BEATS_PER_PRB; i++) begin
+      if (i > 0 && job.chan_pkt[i].user[0]) break;
+      if (job.chan_pkt[i].user[1] != (i % BEATS_PER_PRB == 0)) break;
+      chan_taken++;
+      if (job.chan_pkt[i].last) break;
+    end
+    rx_taken = 0;
+    for (int i = 0; i < job.rx_pkt.size() && i < res; i++) begin
+      if (i > 0 && job.rx_pkt[i].user[0]) break;
+      rx_taken++;
+      if (job.rx_pkt[i].last) break;
+    end
+    if (job.ni > 0) intf_mark_weak(job);
+    else mark_weak_columns(job);
+    for (int g = 0; g < job.num_prbs() * GROUPS_PER_PRB; g++) begin
+      int unit;
+      int header;
+      int last_beat;
+      bit group_shifted;
+      unit = g / GROUPS_PER_PRB;
+      last_beat = unit * BEATS_PER_PRB + 1 + NUM_RX * (g % GROUPS_PER_PRB) + NUM_RX - 1;
+      group_shifted = 0;
+      if (last_beat < chan_taken) begin
+        header = unit * BEATS_PER_PRB;
+        if (job.chan_pkt[header].data[32:0] != run.chan_clean[header].data[32:0]) group_shifted = 1;
+        for (int b = last_beat - NUM_RX + 1; b <= last_beat; b++) begin
+          if (job.chan_pkt[b].data != run.chan_clean[b].data) group_shifted = 1;
+        end
+      end
+      for (int s = 0; s < GROUP_RES; s++) begin
+        int re;
+        re = g * GROUP_RES + s;
+        if (last_beat >= chan_taken || re >= rx_taken) begin
+          run.must_erase[re] = 1;
+        end else if (group_shifted || job.rx_pkt[re].data != run.rx_clean[re].data) begin
+          run.shifted[re] = 1;
+        end else if (job.erase_missing[re] || job.sigma2[unit] == 0 || job.sat[unit]) begin
+          run.must_erase[re] = 1;
+        end
+      end
+    end
+  endfunction
 
-  // what the sender still had, taken between clock edges
-  @(negedge clk);
-  chan_rest = u_chan.queue;
-  rx_rest = u_rx.queue;
-  rst_n <= 0;
-  wait_cycles(rng.range(2, 8));
-  fuzz_progress(1);
-  fuzz_check_cut(chan_rest, rx_rest);
-  u_sink.beats.delete();
-  fuzz_sink_pos = 0;
-  fuzz_open.delete();
-  fuzz_packets.delete();
-  u_mem.read_error.delete();
-  u_mem.write_error.delete();
-  fuzz_lift_sources();
-  fuzz_timeout_run = null;
-  dsd_model_pkg::dsd_model_reset();
-  dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
-  fuzz_runs.delete();
-  fuzz_next_check = 0;
-  fuzz_status_ptr = 0;
-  fuzz_log_pos = u_mem.write_log.size();
-  tail = 0;
-  fuzz_note(why);
-  @(negedge clk);
-  rst_n <= 1;
-  #1;
-  u_axil.read(REG_ID, data);
-  if (data != DSD_ID_VALUE) fail($sformatf("ID reads %h in the first cycle after reset", data));
-  configure();
-endtask
+  // Erasures of a declared time-out, known only once the ports have shown it
+  static function void fuzz_mark_timeout(fuzz_run run);
+    if (!run.timeout_declared || run.stall_unit < 1) return;
+    run.damaged = 1;
+    for (int re = run.stall_unit * RES_PER_PRB; re < run.job.num_res(); re++) begin
+      run.must_erase[re] = 1;
+      run.shifted[re] = 0;
+    end
+  endfunction
 
-// Jobs cut off by a reset. The model finishes them on
-// the beats the sender would still have sent, and every LLR beat that left
-// before the reset must be the beat at the same place in that packet.
-function automatic void fuzz_check_cut(beat_t chan_rest[$], beat_t rx_rest[$]);
-  fuzz_collect();
-  foreach (chan_rest[i]) begin
-    dsd_model_pkg::dsd_model_push_chan(chan_rest[i].data, chan_rest[i].last,
-                                       chan_rest[i].user[CHAN_TUSER_W-1:0]);
-  end
-  foreach (rx_rest[i]) dsd_model_pkg::dsd_model_push_rx(rx_rest[i].data, rx_rest[i].last, rx_rest[i].user);
-  // a packet that lost its TLAST at the end of a batch would have timed out
-  if (fuzz_timeout_run != null && fuzz_timeout_run.timeout_end) begin
-    dsd_model_pkg::dsd_model_input_timeout(fuzz_timeout_run.model_index);
-  end
-  void'(dsd_model_pkg::dsd_model_run());
-
-  while (fuzz_next_check < fuzz_runs.size() && (fuzz_packets.size() > 0 || fuzz_open.size() > 0)) begin
+  static function fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit boundary_ok,
+                                        bit end_tlast);
     fuzz_run run;
+    tb_job   job;
+    bit      intf_shape;
+    run = new();
+    job = new_job();
+    run.job = job;
+    fuzz_shape(job);
+    fuzz_data(run);
+    run.chan_clean = job.chan_pkt;
+    run.rx_clean   = job.rx_pkt;
+    if (stall && job.num_prbs() > 1) begin
+      run.stall_unit = rng.range(1, job.num_prbs() - 1);
+      job.chan_pkt[run.stall_unit*BEATS_PER_PRB].delay = FUZZ_STALL;
+      job.rx_pkt[run.stall_unit*RES_PER_PRB].delay = FUZZ_STALL;
+      run.faults = {run.faults, $sformatf(" stall:unit%0d", run.stall_unit)};
+      fuzz_note("stall");
+    end else if (end_tlast) begin
+      // the last job of the batch loses TLAST, so only the time-out can end it
+      fuzz_stream_fault(run, rng.chance(50), 0, boundary_ok, 10);
+      run.timeout_end = 1;
+    end else if (faults_allowed && rng.chance(35)) begin
+      // A stale packet at the half-range boundary is newer for the next job. A
+      // fault on the other stream can end this job early and leave the stale
+      // packet to the next job, so the boundary goes only to a job with one fault.
+      bit chan;
+      bit second;
+      chan   = rng.chance(50);
+      second = rng.chance(15);
+      fuzz_stream_fault(run, chan, has_next, boundary_ok && !second);
+      if (second) fuzz_stream_fault(run, !chan, has_next, 0);
+    end
+    fuzz_mark(run);
+    intf_shape = job.ni > 0;
+    if (rng.chance(22)) fuzz_malform(run);
+    run.tb_reject = job.fields_bad();
+
+    // NI set by the malform can give a legal interference job, whose interferer
+    // columns are dropped rather than erased
+    if (job.ni > 0 && !intf_shape && !run.tb_reject) begin
+      foreach (job.erase_missing[r]) job.erase_missing[r] = 0;
+      fuzz_mark(run);
+    end
+    fuzz_drawn++;
+    if (job.ni > 0 && !run.tb_reject) begin
+      fuzz_intf_drawn++;
+      fuzz_note("intf_job");
+    end
+    return run;
+  endfunction
+
+  // Descriptor into the ring and the model, packets to the sources
+  static function void fuzz_submit(fuzz_run run, bit reserved_bits);
+    tb_job job;
+    logic [AXI_ADDR_W-1:0] addr;
+    bit [DESC_W-1:0] desc;
+    job = run.job;
+    job.encode();
+    foreach (run.desc[w]) run.desc[w] = job.desc_words[w];
+    if (reserved_bits) begin
+      run.desc[0][31:16] = 16'(rng.next32());
+      run.desc[1] |= rng.next32() & 32'h0000_EC88;
+      run.desc[2][31:26] = 6'(rng.next32());
+      run.desc[5][31:9]  = 23'(rng.next32());
+      for (int w = 6; w < 16; w++) run.desc[w] = rng.next32();
+      fuzz_note("reserved_bits");
+    end
+    run.ring_index = tail;
+    run.ring_base = fuzz_ring_base;
+    addr = fuzz_ring_base + AXI_ADDR_W'(64 * tail);
+    for (int beat = 0; beat < DESC_BEATS; beat++) begin
+      u_mem.write_word(addr + AXI_ADDR_W'(16 * beat), {
+                       run.desc[4*beat+3], run.desc[4*beat+2], run.desc[4*beat+1], run.desc[4*beat]});
+    end
+    tail = (tail + 1) % fuzz_ring_size;
+    fuzz_push_run(run);
+    if (fuzz_trace) begin
+      $display("fuzz %0d: job %0d ring %0d run %0d word2 %h:%s", cycle, job.seq, run.ring_index,
+               run.model_index, run.desc[2], run.faults);
+    end
+  endfunction
+
+  static function void fuzz_push_run(fuzz_run run);
+    bit [DESC_W-1:0] desc;
+    foreach (run.desc[w]) desc[32*w+:32] = run.desc[w];
+    dsd_model_pkg::dsd_model_push_desc(desc);
+    run.model_index = fuzz_runs.size();
+    fuzz_runs.push_back(run);
+    foreach (run.chan_before[i]) u_chan.push(run.chan_before[i]);
+    foreach (run.job.chan_pkt[i]) u_chan.push(run.job.chan_pkt[i]);
+    foreach (run.rx_before[i]) u_rx.push(run.rx_before[i]);
+    foreach (run.job.rx_pkt[i]) u_rx.push(run.job.rx_pkt[i]);
+
+    // Hold back the later jobs of the batch until a planned status-write error has
+    // been served, so that the sender can send the re-run jobs ahead of them
+    if (run.hold_sources) begin
+      u_chan.limit = u_chan.accepted + u_chan.pending();
+      u_rx.limit = u_rx.accepted + u_rx.pending();
+    end
+  endfunction
+
+  static function void fuzz_lift_sources();
+    u_chan.limit = -1;
+    u_rx.limit = -1;
+    fuzz_lift_run = null;
+  endfunction
+
+  // Outputs
+
+  static function void fuzz_collect();
+    while (fuzz_sink_pos < u_sink.beats.size()) begin
+      fuzz_beat_t beat;
+      beat.data = u_sink.beats[fuzz_sink_pos].data;
+      beat.keep = u_sink.beats[fuzz_sink_pos].keep;
+      beat.user = u_sink.beats[fuzz_sink_pos].user;
+      beat.last = u_sink.beats[fuzz_sink_pos].last;
+      fuzz_sink_pos++;
+      fuzz_open.push_back(beat);
+      if (beat.last) begin
+        fuzz_packets.push_back(fuzz_open);
+        fuzz_open.delete();
+      end
+    end
+    while (fuzz_log_pos < u_mem.write_log.size()) begin
+      fuzz_run run;
+      logic [AXI_ADDR_W-1:0] addr;
+      addr = u_mem.write_log[fuzz_log_pos].addr;
+      while (fuzz_status_ptr < fuzz_runs.size() && fuzz_runs[fuzz_status_ptr].no_status) begin
+        fuzz_status_ptr++;
+      end
+      if (fuzz_status_ptr >= fuzz_runs.size()) begin
+        fail($sformatf("status write to %h with no job left", addr));
+        fuzz_log_pos++;
+        continue;
+      end
+      run = fuzz_runs[fuzz_status_ptr];
+      if (addr != run.ring_base + AXI_ADDR_W'(64 * run.ring_index + STATUS_OFFSET)) begin
+        fail($sformatf(
+             "job %0d: status write to %h, expected ring entry %0d", run.job.seq, addr, run.ring_index
+             ));
+      end
+      run.has_write = 1;
+      run.status = u_mem.write_log[fuzz_log_pos].data;
+      run.resp = u_mem.write_log[fuzz_log_pos].resp;
+      if (fuzz_trace) begin
+        $display(
+            "fuzz %0d: status of job %0d written at %0d: code %0d, %0d REs, %0d erased, resp %0d",
+            cycle, run.job.seq, u_mem.write_log[fuzz_log_pos].cycle, run.status[3:0],
+            run.status[63:32], run.status[95:64], run.resp);
+      end
+      fuzz_log_pos++;
+      fuzz_status_ptr++;
+      if (run == fuzz_lift_run && run.resp == 2'b00) fuzz_lift_sources();
+    end
+  endfunction
+
+  // Kept LLRs and their erasure flags of a packet, in order
+  static function void fuzz_flatten(fuzz_packet_t packet, ref logic [7:0] llr[$], ref bit flag[$],
+                                       output bit keep_error, output bit zero_close);
+    keep_error = 0;
+    zero_close = 0;
+    foreach (packet[b]) begin
+      int kept;
+      kept = 0;
+      for (int i = 0; i < AXIS_BYTES; i++) begin
+        if (packet[b].keep[i]) begin
+          if (kept != i) keep_error = 1;
+          kept++;
+          llr.push_back(packet[b].data[8*i+:8]);
+          flag.push_back(packet[b].user[i]);
+        end
+      end
+      if (!packet[b].last && kept != AXIS_BYTES) keep_error = 1;
+      if (packet[b].last && kept == 0) begin
+        zero_close = 1;
+        if (packet[b].user != 0) keep_error = 1;
+      end
+    end
+  endfunction
+
+  static function void fuzz_model_llrs(int index, ref logic [7:0] llr[$], ref bit flag[$]);
+    int beats;
+    beats = dsd_model_pkg::dsd_model_out_beats(index);
+    for (int b = 0; b < beats; b++) begin
+      bit [AXIS_W-1:0] data;
+      bit [AXIS_BYTES-1:0] keep;
+      bit [AXIS_LLRS-1:0] user;
+      bit last;
+      dsd_model_pkg::dsd_model_out_beat(index, b, data, keep, user, last);
+      for (int i = 0; i < AXIS_BYTES; i++) begin
+        if (keep[i]) begin
+          llr.push_back(data[8*i+:8]);
+          flag.push_back(user[i]);
+        end
+      end
+    end
+  endfunction
+
+  static function void fuzz_dump(fuzz_run run, string what, logic [7:0] got[$], bit got_flag[$],
+                                    logic [7:0] expected[$], bit expected_flag[$], int re);
+    string line;
+    int count;
+    if (!run.failed) fuzz_failed_runs++;
+    run.failed = 1;
+    fail($sformatf(
+         "job %0d (ring %0d, run %0d): %s", run.job.seq, run.ring_index, run.model_index, what));
+    if (fuzz_dumps >= FUZZ_MAX_DUMPS) return;
+    fuzz_dumps++;
+    $display("  faults:%s%s", run.faults, run.rerun ? " rerun" : "");
+    line = "";
+    for (int w = 0; w < 6; w++) line = {line, $sformatf(" %08h", run.desc[w])};
+    $display("  descriptor words 0-5:%s", line);
+    $display("  status %h", run.status);
+    if (re < 0) return;
+    count = run.job.llrs_per_re();
+    line  = "";
+    for (int i = re * count; i < (re + 1) * count && i < got.size(); i++)
+    line = {line, $sformatf(" %0d%s", $signed(got[i]), got_flag[i] ? "e" : "")};
+    $display("  RE %0d got     :%s", re, line);
+    line = "";
+    for (int i = re * count; i < (re + 1) * count && i < expected.size(); i++)
+    line = {line, $sformatf(" %0d%s", $signed(expected[i]), expected_flag[i] ? "e" : "")};
+    $display("  RE %0d expected:%s", re, line);
+  endfunction
+
+  static function void fuzz_fail(fuzz_run run, string what);
+    logic [7:0] none[$];
+    bit none_flag[$];
+    fuzz_dump(run, what, none, none_flag, none, none_flag, -1);
+  endfunction
+
+  // REs the stimulus says are corrupt, counted when they leave unflagged
+  static function void fuzz_count_unflagged(fuzz_run run, logic [7:0] got[$], bit got_flag[$],
+                                               int code);
+    int count;
+    int bad;
+    count = run.job.llrs_per_re();
+    bad   = 0;
+    for (int re = 0; re < got.size() / count && re < run.must_erase.size(); re++) begin
+      for (int i = re * count; i < (re + 1) * count; i++) begin
+        if (got_flag[i]) continue;
+        if (run.must_erase[re]) bad++;
+        else if (run.shifted[re] && (code == STATUS_OK)) bad++;
+      end
+    end
+    if (run.damaged && code == STATUS_OK && !run.tb_reject) begin
+      fuzz_dump(run, "input was damaged but the code is OK", got, got_flag, got, got_flag, -1);
+    end
+    if (bad > 0) begin
+      fuzz_unflagged += bad;
+      fuzz_dump(run, $sformatf("%0d LLRs of corrupted REs left unflagged", bad), got, got_flag, got,
+                got_flag, -1);
+    end
+  endfunction
+
+  static function bit fuzz_pop_packet(fuzz_run run, output fuzz_packet_t packet);
+    if (fuzz_packets.size() == 0) begin
+      fuzz_fail(run, "LLR packet missing");
+      return 0;
+    end
+    packet = fuzz_packets.pop_front();
+    return 1;
+  endfunction
+
+  // A run that completed by itself: status and packet as the model says
+  static function void fuzz_check_exact(fuzz_run run, int mask, bit [127:0] record);
+    int code;
+    code = int'(run.status[3:0]);
+    if (!mask[code]) begin
+      fuzz_fail(run, $sformatf("code %0d, the model allows %b", code, mask[6:0]));
+    end
+    if (run.tb_reject != (mask == (1 << STATUS_FIELD_ERROR))) begin
+      fuzz_fail(run, $sformatf(
+                "field checks: testbench rejects %0d, model mask %b", run.tb_reject, mask[6:0]));
+    end
+    if (run.status[127:4] != record[127:4]) begin
+      fuzz_fail(run, $sformatf("status record %h, model %h", run.status, record));
+    end
+    fuzz_check_packet(run, code);
+    if (run.job.ni > 0 && !run.tb_reject) fuzz_intf_checked++;
+  endfunction
+
+  // The run's LLR packet against the model's, byte for byte. The code is -1
+  // for a run that left without a status write.
+  static function void fuzz_check_packet(fuzz_run run, int code);
+    int beats;
     fuzz_packet_t packet;
-    bit complete;
-    bit [127:0] record;
     logic [7:0] got[$];
     bit got_flag[$];
     logic [7:0] expected[$];
     bit expected_flag[$];
     bit keep_error;
     bit zero_close;
-    int beats;
-    run = fuzz_runs[fuzz_next_check];
-    if (dsd_model_pkg::dsd_model_job_status(run.model_index, record) == 0) begin
-      fuzz_fail(run, "cut by a reset after sending LLRs, and the model cannot finish it");
-      break;
-    end
-    fuzz_next_check++;
     beats = dsd_model_pkg::dsd_model_out_beats(run.model_index);
-    if (beats < 0) continue;
-    complete = fuzz_packets.size() > 0;
-    if (complete) begin
-      packet = fuzz_packets.pop_front();
-    end else begin
-      packet = fuzz_open;
-      fuzz_open.delete();
-    end
+    if (beats < 0) return;
+    if (!fuzz_pop_packet(run, packet)) return;
     fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
     fuzz_model_llrs(run.model_index, expected, expected_flag);
-    if (keep_error || zero_close || packet.size() > beats || (complete && packet.size() != beats)) begin
+    if (keep_error || zero_close || packet.size() != beats) begin
       fuzz_fail(run, $sformatf(
-                "cut by a reset: %0d beats (complete %0d, keep error %0d, empty close %0d), model %0d",
+                "packet of %0d beats (keep error %0d, empty close %0d), model %0d",
                 packet.size(),
-                complete,
                 keep_error,
                 zero_close,
                 beats
                 ));
-      continue;
     end
-    for (int i = 0; i < got.size(); i++) begin
-      if (i >= expected.size() || got[i] != expected[i] || got_flag[i] != expected_flag[i]) begin
-        fuzz_dump(run, $sformatf("cut by a reset: LLR %0d differs from the model", i), got, got_flag,
-                  expected, expected_flag, i / run.job.llrs_per_re());
+    if (got.size() != expected.size()) begin
+      fuzz_fail(run, $sformatf("%0d LLRs, model %0d", got.size(), expected.size()));
+    end else begin
+      int count;
+      count = run.job.llrs_per_re();
+      fuzz_llrs_compared += got.size();
+      for (int i = 0; i < got.size(); i++) begin
+        if (got[i] != expected[i] || got_flag[i] != expected_flag[i]) begin
+          fuzz_dump(run, $sformatf("LLR %0d differs from the model", i), got, got_flag, expected,
+                    expected_flag, i / count);
+          break;
+        end
+      end
+    end
+    fuzz_count_unflagged(run, got, got_flag, code);
+  endfunction
+
+  // A run ended by an abort: a prefix of the model's REs, then erasures only
+  static function void fuzz_check_aborted(fuzz_run run, int mask, bit [127:0] record);
+    int output_res;
+    int erased_res;
+    int count;
+    int res;
+    int erased;
+    bit tail_erased;
+    fuzz_packet_t packet;
+    logic [7:0] got[$];
+    bit got_flag[$];
+    logic [7:0] expected[$];
+    bit expected_flag[$];
+    bit keep_error;
+    bit zero_close;
+    output_res = int'(run.status[63:32]);
+    erased_res = int'(run.status[95:64]);
+    if (!run.status[8] || run.status[31:16] != 16'(run.job.seq) || run.status[127:96] != 0 ||
+        run.status[7:4] != 0 || run.status[15:9] != 0) begin
+      fuzz_fail(run, "malformed status record of an aborted job");
+    end
+    if (output_res == 0) begin
+      if (erased_res != 0) fuzz_fail(run, "aborted: erased REs without output");
+      return;
+    end
+    if (run.tb_reject) begin
+      fuzz_fail(run, "aborted rejected job reports output");
+      return;
+    end
+    if (!fuzz_pop_packet(run, packet)) return;
+    fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
+    if (mask != 0) fuzz_model_llrs(run.model_index, expected, expected_flag);
+    else fuzz_rule_only++;
+    count = run.job.llrs_per_re();
+    res   = got.size() / count;
+    if (keep_error || got.size() % count != 0 || res > run.job.num_res() || res != output_res) begin
+      fuzz_fail(run, $sformatf(
+                "aborted packet: %0d LLRs, OUTPUT_RES %0d, keep error %0d",
+                got.size(),
+                output_res,
+                keep_error
+                ));
+      return;
+    end
+    erased = 0;
+    tail_erased = 0;
+    for (int re = 0; re < res; re++) begin
+      bit all_flag;
+      bit none_flag;
+      bit all_zero;
+      bit same;
+      all_flag = 1;
+      none_flag = 1;
+      all_zero = 1;
+      same = (expected.size() >= (re + 1) * count);
+      for (int i = re * count; i < (re + 1) * count; i++) begin
+        if (got_flag[i]) none_flag = 0;
+        else all_flag = 0;
+        if (got[i] != 0) all_zero = 0;
+        if (same && (got[i] != expected[i] || got_flag[i] != expected_flag[i])) same = 0;
+      end
+      if (all_flag) erased++;
+      if (same) fuzz_llrs_compared += count;
+      if (all_flag && all_zero) begin
+        if (expected.size() >= (re + 1) * count && !expected_flag[re*count]) tail_erased = 1;
+      end else if (!none_flag || tail_erased || (mask != 0 && !same)) begin
+        fuzz_dump(run, $sformatf("aborted packet RE %0d is neither the model's nor an erasure", re),
+                  got, got_flag, expected, expected_flag, re);
         break;
       end
     end
-    fuzz_llrs_compared += got.size();
-    fuzz_count_unflagged(run, got, got_flag, -1);
-    fuzz_reset_cut++;
-    fuzz_note(complete ? "reset_cut_complete" : "reset_cut_partial");
-  end
-  if (fuzz_packets.size() > 0 || fuzz_open.size() > 0) begin
-    fail($sformatf("%0d LLR packets and %0d beats before the reset without a job", fuzz_packets.size(),
-                   fuzz_open.size()));
-  end
-  fuzz_abandon_rest();
-endfunction
+    if (erased != erased_res) begin
+      fuzz_fail(run, $sformatf("aborted: ERASED_RES %0d, packet has %0d", erased_res, erased));
+    end
+    fuzz_count_unflagged(run, got, got_flag, STATUS_ABORTED);
+  endfunction
 
-task automatic fuzz_batch(int count, bit final_batch);
-  fuzz_run batch[$];
-  int stall_index;
-  bit do_abort;
-  bit do_reset;
-  bit do_fetch_error;
-  bit do_write_error;
-  bit mid_error;
-  bit end_tlast;
-  int write_error_at;
-  int turn;
-  bit split;
-  int split_at;
-  longint start;
-  longint abort_at;
-  longint reset_at;
-  logic [31:0] head;
-  logic [31:0] status;
+  // Check every run whose status and model result are known, in ring order.
+  // With flush set, what is left is given up (reset) or checked by rule.
+  static function void fuzz_progress(bit flush);
+    fuzz_collect();
+    void'(dsd_model_pkg::dsd_model_run());
+    while (fuzz_next_check < fuzz_runs.size()) begin
+      fuzz_run run;
+      bit [127:0] record;
+      int mask;
+      int code;
+      run = fuzz_runs[fuzz_next_check];
+      if (run.no_status) begin
+        mask = dsd_model_pkg::dsd_model_job_status(run.model_index, record);
+        if (mask == 0) begin
+          if (!flush) break;
+          fuzz_fail(run, "left without a status write, but the model cannot decide it");
+        end else begin
+          fuzz_check_packet(run, -1);
+        end
+        fuzz_note("no_status_checked");
+        fuzz_packet_only++;
+        fuzz_next_check++;
+        continue;
+      end
+      if (!run.has_write) break;
+      mask = dsd_model_pkg::dsd_model_job_status(run.model_index, record);
+      code = int'(run.status[3:0]);
+      fuzz_mark_timeout(run);
+      if (code == STATUS_ABORTED) begin
+        if (mask == 0 && !flush) break;
+        fuzz_check_aborted(run, mask, record);
+      end else if (mask == 0) begin
+        if (!flush) break;
+        fuzz_fail(run, $sformatf("completed with code %0d but the model cannot decide it", code));
+      end else begin
+        fuzz_check_exact(run, mask, record);
+      end
+      if (run.resp != 2'b00) fuzz_note("failed_status_write_checked");
+      fuzz_by_code[code]++;
+      fuzz_checked++;
+      fuzz_next_check++;
+    end
+  endfunction
 
-  head = '0;
-  fuzz_abort_written = 0;
-  backpressure(rng.range(0, 6) * 5);
+  // Runs that have not written a status, given up at the end of the test
+  static function void fuzz_abandon_rest();
+    fuzz_abandoned += fuzz_runs.size() - fuzz_next_check;
+    fuzz_next_check = fuzz_runs.size();
+  endfunction
 
-  // Events drawn at random, and one of them by turn, so that a short run meets each kind
-  turn = fuzz_batches % 6;
-  fuzz_batches++;
-  do_abort = !final_batch && (turn == 0 || rng.chance(12));
-  do_reset = !final_batch && !do_abort && (turn == 1 || rng.chance(5));
-  do_fetch_error = !final_batch && (turn == 2 || rng.chance(8));
-  do_write_error = !final_batch && !do_abort && (turn == 3 || turn == 4 || rng.chance(10));
-  if (turn == 3 && count > 1) write_error_at = rng.range(0, count - 2);
-  else write_error_at = do_write_error ? rng.range(0, count - 1) : -1;
-  mid_error = do_write_error && write_error_at < count - 1;
-  // a re-run of the stalled job would stall again, so a job behind a failed write never stalls
-  stall_index = (!do_abort && !mid_error && rng.chance(12)) ? rng.range(0, count - 1) : -1;
-  end_tlast = !do_abort && !do_write_error && stall_index < 0 && (turn == 5 || rng.chance(10));
+  // Events during a batch
 
-  // ILL_COND may change only while the ring is idle and disabled
-  if (rng.chance(8)) begin
-    reg_write(REG_CTRL, 32'h0);
-    ill_cond = rng.chance(50) ? 16 : rng.range(0, 1024);
-    reg_write(REG_ILL_COND, 32'(ill_cond));
+  static task fuzz_serve_irq();
+    logic [31:0] status;
+    logic [31:0] ctrl;
+    reg_read(REG_IRQ_STATUS, status);
+    if (status == 0) return;
+    irq_seen |= int'(status);
+    reg_write(REG_IRQ_STATUS, status);
+    if (status[IRQ_ABORT_DONE]) begin
+      reg_expect(REG_CTRL, 32'h3, 32'h0, "CTRL after ABORT_DONE");
+    end
+    if (status[IRQ_BUS_ERROR]) begin
+      // a later CTRL write of the abort sets ENABLE again, so check only without one
+      reg_read(REG_CTRL, ctrl);
+      if (ctrl[0] && !fuzz_abort_written) fail("CTRL.ENABLE still set after a bus error");
+      fuzz_collect();
+      for (int i = 0; i < fuzz_runs.size(); i++) begin
+        if (fuzz_runs[i].has_write && fuzz_runs[i].resp != 2'b00 && !fuzz_runs[i].rerun) begin
+          fuzz_rerun_after(i);
+        end
+      end
+    end
+    if (status[IRQ_ABORT_DONE] || status[IRQ_BUS_ERROR]) reg_write(REG_CTRL, 32'h1);
+    // a fetch error keeps the later jobs held until the planned status-write error has come
+    if (fuzz_lift_run != null && fuzz_lift_run.rerun) fuzz_lift_sources();
+  endtask
+
+  // The status write of run number failed got an error response. That job and
+  // the job behind it in the table are fetched again after the restart, so the
+  // sender sends their packets again ahead of every later job.
+  static task fuzz_rerun_after(int failed);
+    logic [31:0] status;
+    longint start;
+    int last;
+    int at;
+    beat_t chan_again[$];
+    beat_t rx_again[$];
+    fuzz_runs[failed].rerun = 1;
+
+    // wait until the job table is empty, then the model shows which runs took their input
+    start = cycle;
+    do begin
+      reg_read(REG_STATUS, status);
+      if (cycle - start > FUZZ_BATCH_LIMIT) begin
+        fail("the job table did not empty after a failed status write");
+        return;
+      end
+    end while (status[0]);
+    fuzz_collect();
+    void'(dsd_model_pkg::dsd_model_run());
+    last = failed;
+    if (failed + 1 < fuzz_runs.size()) begin
+      bit [127:0] record;
+      if (dsd_model_pkg::dsd_model_job_status(failed + 1, record) != 0) begin
+        last = failed + 1;
+        fuzz_runs[last].no_status = 1;
+        fuzz_runs[last].rerun = 1;
+        fuzz_note("status_write_error_behind");
+        if (fuzz_runs[last].has_write) fail("a job behind a failed status write wrote its status");
+      end
+    end
+
+    // the model takes the runs again in the block's order
+    at = last + 1;
+    for (int i = failed; i <= last; i++) begin
+      fuzz_run old;
+      fuzz_run again;
+      bit [DESC_W-1:0] desc;
+      old = fuzz_runs[i];
+      again = new();
+      again.job = old.job;
+      again.ring_index = old.ring_index;
+      again.ring_base = old.ring_base;
+      again.desc = old.desc;
+      again.chan_before = old.chan_before;
+      again.rx_before = old.rx_before;
+      again.tb_reject = old.tb_reject;
+      again.must_erase = new[old.must_erase.size()];
+      again.shifted = new[old.shifted.size()];
+      again.faults = old.faults;
+      again.rerun = 1;
+      foreach (again.desc[w]) desc[32*w+:32] = again.desc[w];
+      if (dsd_model_pkg::dsd_model_insert_desc(at, desc) == 0) fail("model refused a re-run job");
+      fuzz_runs.insert(at, again);
+      at++;
+      foreach (again.chan_before[b]) chan_again.push_back(again.chan_before[b]);
+      foreach (again.job.chan_pkt[b]) chan_again.push_back(again.job.chan_pkt[b]);
+      foreach (again.rx_before[b]) rx_again.push_back(again.rx_before[b]);
+      foreach (again.job.rx_pkt[b]) rx_again.push_back(again.job.rx_pkt[b]);
+    end
+    foreach (fuzz_runs[i]) fuzz_runs[i].model_index = i;
+    if (fuzz_status_ptr == last + 1 || fuzz_status_ptr == failed + 1) fuzz_status_ptr = last + 1;
+    else fail($sformatf("status writes out of step after a failed one (%0d, %0d)", fuzz_status_ptr, last));
+
+    // A beat the source already shows must stay in front, so the resent packets go behind it
+    @(negedge clk);
+    for (int b = chan_again.size() - 1; b >= 0; b--) u_chan.queue.insert(u_chan.tvalid ? 1 : 0, chan_again[b]);
+    for (int b = rx_again.size() - 1; b >= 0; b--) u_rx.queue.insert(u_rx.tvalid ? 1 : 0, rx_again[b]);
+    if (u_chan.tvalid || u_rx.tvalid) fuzz_note("rerun_behind_shown_beat");
+    if (fuzz_trace) begin
+      $display("fuzz %0d: runs %0d to %0d again, chan shown %0d, rx shown %0d", cycle, failed, last,
+               u_chan.tvalid, u_rx.tvalid);
+    end
+  endtask
+
+  static task fuzz_abort();
+    logic [31:0] ctrl;
+    fuzz_abort_written = 1;
+    if (fuzz_trace) $display("fuzz %0d: abort", cycle);
+    reg_write(REG_CTRL, 32'h3);
+    reg_read(REG_CTRL, ctrl);
+    // an abort with an empty table is ignored and leaves ENABLE set
+    if (ctrl[1:0] == 2'b01) fuzz_note("abort_ignored");
+    else fuzz_note("abort");
+  endtask
+
+  // Reset of the block and of every peer, then an access in the first cycle
+  static task fuzz_reset(string why);
+    logic [31:0] data;
+    beat_t chan_rest[$];
+    beat_t rx_rest[$];
+    if (fuzz_trace) $display("fuzz %0d: %s", cycle, why);
+
+    // what the sender still had, taken between clock edges
+    @(negedge clk);
+    chan_rest = u_chan.queue;
+    rx_rest = u_rx.queue;
+    rst_n <= 0;
+    wait_cycles(rng.range(2, 8));
+    fuzz_progress(1);
+    fuzz_check_cut(chan_rest, rx_rest);
+    u_sink.beats.delete();
+    fuzz_sink_pos = 0;
+    fuzz_open.delete();
+    fuzz_packets.delete();
+    u_mem.read_error.delete();
+    u_mem.write_error.delete();
+    fuzz_lift_sources();
+    fuzz_timeout_run = null;
+    dsd_model_pkg::dsd_model_reset();
     dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
-    fuzz_note("ill_cond_change");
-  end
-  reg_write(REG_CTRL, 32'h1);
+    fuzz_runs.delete();
+    fuzz_next_check = 0;
+    fuzz_status_ptr = 0;
+    fuzz_log_pos = u_mem.write_log.size();
+    tail = 0;
+    fuzz_note(why);
+    @(negedge clk);
+    rst_n <= 1;
+    #1;
+    u_axil.read(REG_ID, data);
+    if (data != DSD_ID_VALUE) fail($sformatf("ID reads %h in the first cycle after reset", data));
+    configure();
+  endtask
 
-  // Faults that need the next job's start bit stay off the failed job and the
-  // one behind it, whose successors the sender holds back
-  for (int i = 0; i < count; i++) begin
-    bit faults_allowed;
-    bit has_next;
-    faults_allowed = (stall_index < 0 || i > stall_index);
-    has_next = (i < count - 1) && !(mid_error && i >= write_error_at);
-    batch.push_back(fuzz_make(has_next, i == stall_index, faults_allowed, !do_abort,
-                              end_tlast && i == count - 1));
-  end
-  for (int i = 0; i < count - 1; i++) begin
-    if ((stall_index < 0 || i > stall_index) && !mid_error && rng.chance(5)) begin
-      fuzz_newer(batch, i, rng.chance(50));
+  // Jobs cut off by a reset. The model finishes them on
+  // the beats the sender would still have sent, and every LLR beat that left
+  // before the reset must be the beat at the same place in that packet.
+  static function void fuzz_check_cut(beat_t chan_rest[$], beat_t rx_rest[$]);
+    fuzz_collect();
+    foreach (chan_rest[i]) begin
+      dsd_model_pkg::dsd_model_push_chan(chan_rest[i].data, chan_rest[i].last,
+                                         chan_rest[i].user[CHAN_TUSER_W-1:0]);
     end
-  end
-  if (do_write_error && batch[write_error_at].stall_unit < 0) begin
-    u_mem.write_error[u_mem.writes_started+write_error_at] = rng.chance(50) ? 2'b10 : 2'b11;
-    fuzz_note(mid_error ? "status_write_error_mid" : "status_write_error");
-    if (mid_error) begin
-      batch[write_error_at].lift_sources = 1;
-      batch[write_error_at+1].hold_sources = 1;
-      fuzz_lift_run = batch[write_error_at];
+    foreach (rx_rest[i]) dsd_model_pkg::dsd_model_push_rx(rx_rest[i].data, rx_rest[i].last, rx_rest[i].user);
+    // a packet that lost its TLAST at the end of a batch would have timed out
+    if (fuzz_timeout_run != null && fuzz_timeout_run.timeout_end) begin
+      dsd_model_pkg::dsd_model_input_timeout(fuzz_timeout_run.model_index);
     end
-  end
-  if (do_fetch_error) begin
-    u_mem.read_error[u_mem.reads_started+rng.range(0, count-1)] = rng.chance(50) ? 2'b10 : 2'b11;
-    u_mem.read_error_beat = rng.range(0, DESC_BEATS - 1);
-    fuzz_note("fetch_error");
-  end
+    void'(dsd_model_pkg::dsd_model_run());
 
-  split = (count > 1) && rng.chance(30);
-  split_at = split ? rng.range(1, count - 1) : count;
-  for (int i = 0; i < split_at; i++) begin
-    fuzz_submit(batch[i], rng.chance(25));
-    if (i == stall_index || batch[i].timeout_end) fuzz_timeout_run = batch[i];
-  end
-  kick();
-  start = cycle;
-  if (split) begin
-    wait_cycles(rng.range(0, 150));
-    for (int i = split_at; i < count; i++) begin
+    while (fuzz_next_check < fuzz_runs.size() && (fuzz_packets.size() > 0 || fuzz_open.size() > 0)) begin
+      fuzz_run run;
+      fuzz_packet_t packet;
+      bit complete;
+      bit [127:0] record;
+      logic [7:0] got[$];
+      bit got_flag[$];
+      logic [7:0] expected[$];
+      bit expected_flag[$];
+      bit keep_error;
+      bit zero_close;
+      int beats;
+      run = fuzz_runs[fuzz_next_check];
+      if (dsd_model_pkg::dsd_model_job_status(run.model_index, record) == 0) begin
+        fuzz_fail(run, "cut by a reset after sending LLRs, and the model cannot finish it");
+        break;
+      end
+      fuzz_next_check++;
+      beats = dsd_model_pkg::dsd_model_out_beats(run.model_index);
+      if (beats < 0) continue;
+      complete = fuzz_packets.size() > 0;
+      if (complete) begin
+        packet = fuzz_packets.pop_front();
+      end else begin
+        packet = fuzz_open;
+        fuzz_open.delete();
+      end
+      fuzz_flatten(packet, got, got_flag, keep_error, zero_close);
+      fuzz_model_llrs(run.model_index, expected, expected_flag);
+      if (keep_error || zero_close || packet.size() > beats || (complete && packet.size() != beats)) begin
+        fuzz_fail(run, $sformatf(
+                  "cut by a reset: %0d beats (complete %0d, keep error %0d, empty close %0d), model %0d",
+                  packet.size(),
+                  complete,
+                  keep_error,
+                  zero_close,
+                  beats
+                  ));
+        continue;
+      end
+      for (int i = 0; i < got.size(); i++) begin
+        if (i >= expected.size() || got[i] != expected[i] || got_flag[i] != expected_flag[i]) begin
+          fuzz_dump(run, $sformatf("cut by a reset: LLR %0d differs from the model", i), got, got_flag,
+                    expected, expected_flag, i / run.job.llrs_per_re());
+          break;
+        end
+      end
+      fuzz_llrs_compared += got.size();
+      fuzz_count_unflagged(run, got, got_flag, -1);
+      fuzz_reset_cut++;
+      fuzz_note(complete ? "reset_cut_complete" : "reset_cut_partial");
+    end
+    if (fuzz_packets.size() > 0 || fuzz_open.size() > 0) begin
+      fail($sformatf("%0d LLR packets and %0d beats before the reset without a job", fuzz_packets.size(),
+                     fuzz_open.size()));
+    end
+    fuzz_abandon_rest();
+  endfunction
+
+  static task fuzz_batch(int count, bit final_batch);
+    fuzz_run batch[$];
+    int stall_index;
+    bit do_abort;
+    bit do_reset;
+    bit do_fetch_error;
+    bit do_write_error;
+    bit mid_error;
+    bit end_tlast;
+    int write_error_at;
+    int turn;
+    bit split;
+    int split_at;
+    longint start;
+    longint abort_at;
+    longint reset_at;
+    logic [31:0] head;
+    logic [31:0] status;
+
+    head = '0;
+    fuzz_abort_written = 0;
+    backpressure(rng.range(0, 6) * 5);
+
+    // Events drawn at random, and one of them by turn, so that a short run meets each kind
+    turn = fuzz_batches % 6;
+    fuzz_batches++;
+    do_abort = !final_batch && (turn == 0 || rng.chance(12));
+    do_reset = !final_batch && !do_abort && (turn == 1 || rng.chance(5));
+    do_fetch_error = !final_batch && (turn == 2 || rng.chance(8));
+    do_write_error = !final_batch && !do_abort && (turn == 3 || turn == 4 || rng.chance(10));
+    if (turn == 3 && count > 1) write_error_at = rng.range(0, count - 2);
+    else write_error_at = do_write_error ? rng.range(0, count - 1) : -1;
+    mid_error = do_write_error && write_error_at < count - 1;
+    // a re-run of the stalled job would stall again, so a job behind a failed write never stalls
+    stall_index = (!do_abort && !mid_error && rng.chance(12)) ? rng.range(0, count - 1) : -1;
+    end_tlast = !do_abort && !do_write_error && stall_index < 0 && (turn == 5 || rng.chance(10));
+
+    // ILL_COND may change only while the ring is idle and disabled
+    if (rng.chance(8)) begin
+      reg_write(REG_CTRL, 32'h0);
+      ill_cond = rng.chance(50) ? 16 : rng.range(0, 1024);
+      reg_write(REG_ILL_COND, 32'(ill_cond));
+      dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
+      fuzz_note("ill_cond_change");
+    end
+    reg_write(REG_CTRL, 32'h1);
+
+    // Faults that need the next job's start bit stay off the failed job and the
+    // one behind it, whose successors the sender holds back
+    for (int i = 0; i < count; i++) begin
+      bit faults_allowed;
+      bit has_next;
+      faults_allowed = (stall_index < 0 || i > stall_index);
+      has_next = (i < count - 1) && !(mid_error && i >= write_error_at);
+      batch.push_back(fuzz_make(has_next, i == stall_index, faults_allowed, !do_abort,
+                                end_tlast && i == count - 1));
+    end
+    for (int i = 0; i < count - 1; i++) begin
+      if ((stall_index < 0 || i > stall_index) && !mid_error && rng.chance(5)) begin
+        fuzz_newer(batch, i, rng.chance(50));
+      end
+    end
+    if (do_write_error && batch[write_error_at].stall_unit < 0) begin
+      u_mem.write_error[u_mem.writes_started+write_error_at] = rng.chance(50) ? 2'b10 : 2'b11;
+      fuzz_note(mid_error ? "status_write_error_mid" : "status_write_error");
+      if (mid_error) begin
+        batch[write_error_at].lift_sources = 1;
+        batch[write_error_at+1].hold_sources = 1;
+        fuzz_lift_run = batch[write_error_at];
+      end
+    end
+    if (do_fetch_error) begin
+      u_mem.read_error[u_mem.reads_started+rng.range(0, count-1)] = rng.chance(50) ? 2'b10 : 2'b11;
+      u_mem.read_error_beat = rng.range(0, DESC_BEATS - 1);
+      fuzz_note("fetch_error");
+    end
+
+    split = (count > 1) && rng.chance(30);
+    split_at = split ? rng.range(1, count - 1) : count;
+    for (int i = 0; i < split_at; i++) begin
       fuzz_submit(batch[i], rng.chance(25));
       if (i == stall_index || batch[i].timeout_end) fuzz_timeout_run = batch[i];
     end
     kick();
-    fuzz_note("tail_during_traffic");
-  end
-  abort_at = do_abort ? start + rng.range(0, 250 * count) : -1;
-  reset_at = do_reset ? start + rng.range(20, 300 * count) : -1;
-
-  forever begin
-    if (cycle - start > FUZZ_BATCH_LIMIT) begin
-      fuzz_hangs++;
-      fail($sformatf(
-           "hang: ring head %0d, tail %0d after %0d cycles", head[15:0], tail, FUZZ_BATCH_LIMIT));
-      for (int i = fuzz_next_check; i < fuzz_runs.size(); i++) begin
-        $display("  job %0d ring %0d:%s", fuzz_runs[i].job.seq, fuzz_runs[i].ring_index,
-                 fuzz_runs[i].faults);
+    start = cycle;
+    if (split) begin
+      wait_cycles(rng.range(0, 150));
+      for (int i = split_at; i < count; i++) begin
+        fuzz_submit(batch[i], rng.chance(25));
+        if (i == stall_index || batch[i].timeout_end) fuzz_timeout_run = batch[i];
       end
-      fuzz_reset("reset_after_hang");
-      break;
+      kick();
+      fuzz_note("tail_during_traffic");
     end
-    if (reset_at >= 0 && cycle >= reset_at) begin
-      fuzz_reset("reset");
-      break;
-    end
-    if (abort_at >= 0 && cycle >= abort_at) begin
-      abort_at = -1;
-      fuzz_abort();
-    end
-    if (irq) fuzz_serve_irq();
-    fuzz_collect();
-    reg_read(REG_RING_HEAD, head);
-    if (int'(head[15:0]) == tail && abort_at < 0 && reset_at < 0) begin
-      reg_read(REG_STATUS, status);
-      if (status[2:0] == 0 && !irq) begin
-        fuzz_progress(0);
+    abort_at = do_abort ? start + rng.range(0, 250 * count) : -1;
+    reset_at = do_reset ? start + rng.range(20, 300 * count) : -1;
+
+    forever begin
+      if (cycle - start > FUZZ_BATCH_LIMIT) begin
+        fuzz_hangs++;
+        fail($sformatf(
+             "hang: ring head %0d, tail %0d after %0d cycles", head[15:0], tail, FUZZ_BATCH_LIMIT));
+        for (int i = fuzz_next_check; i < fuzz_runs.size(); i++) begin
+          $display("  job %0d ring %0d:%s", fuzz_runs[i].job.seq, fuzz_runs[i].ring_index,
+                   fuzz_runs[i].faults);
+        end
+        fuzz_reset("reset_after_hang");
         break;
       end
+      if (reset_at >= 0 && cycle >= reset_at) begin
+        fuzz_reset("reset");
+        break;
+      end
+      if (abort_at >= 0 && cycle >= abort_at) begin
+        abort_at = -1;
+        fuzz_abort();
+      end
+      if (irq) fuzz_serve_irq();
+      fuzz_collect();
+      reg_read(REG_RING_HEAD, head);
+      if (int'(head[15:0]) == tail && abort_at < 0 && reset_at < 0) begin
+        reg_read(REG_STATUS, status);
+        if (status[2:0] == 0 && !irq) begin
+          fuzz_progress(0);
+          break;
+        end
+      end
+      wait_cycles(fuzz_wait_rng.range(0, 30));
     end
-    wait_cycles(fuzz_wait_rng.range(0, 30));
-  end
-  u_mem.read_error.delete();
-  u_mem.write_error.delete();
-  fuzz_lift_sources();
-  fuzz_timeout_run = null;
-endtask
+    u_mem.read_error.delete();
+    u_mem.write_error.delete();
+    fuzz_lift_sources();
+    fuzz_timeout_run = null;
+  endtask
+endclass
 
-task automatic test_fuzz(int default_jobs);
-  int fuzz_seed = seed;
-  int total;
-  int done;
-  string codes;
-  if (!$value$plusargs("fuzz_jobs=%d", total)) total = default_jobs;
-  fuzz_trace = $test$plusargs("fuzz_trace");
-  // the test runner fixes +seed, so the fuzz seed has a plusarg of its own
-  if ($value$plusargs("fuzz_seed=%d", fuzz_seed)) begin
-    rng = new(longint'(fuzz_seed));
-    u_mem.seed(fuzz_seed);
-    u_chan.seed(fuzz_seed + 11);
-    u_rx.seed(fuzz_seed + 23);
-    u_sink.seed(fuzz_seed + 37);
-  end
-  fuzz_wait_rng = new(longint'(fuzz_seed) + 1000);
-  // sequence numbers wrap past 65535 early in the run
-  next_seq = 65400 + (fuzz_seed % 100);
-  if (max_cycles == 2_000_000) max_cycles = 10_000 + longint'(total) * 7000;
-  input_timeout = FUZZ_TIMEOUT;
-  foreach (fuzz_by_code[c]) fuzz_by_code[c] = 0;
-  dsd_model_pkg::dsd_model_reset();
-  dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
-  fuzz_feed = 1;
-  configure();
-  // Jobs cut off by a reset are checked only in part, so draw until the checked count is reached
-  done = 0;
-  while (fuzz_checked < total) begin
-    int count;
-    int left;
-    left = total - fuzz_checked;
-    count = rng.chance(20) ? 1 : rng.range(2, 8);
-    if (count > left) count = left;
-    fuzz_batch(count, count == left);
-    done += count;
-  end
-  fuzz_progress(1);
-  fuzz_abandon_rest();
-  if (fuzz_packets.size() != 0)
-    fail($sformatf("%0d LLR packets without a job", fuzz_packets.size()));
+class test_fuzz extends fuzz_steps;
+  static task run(int default_jobs);
+    int fuzz_seed = seed;
+    int total;
+    int done;
+    string codes;
+    if (!$value$plusargs("fuzz_jobs=%d", total)) total = default_jobs;
+    fuzz_trace = $test$plusargs("fuzz_trace");
+    // the test runner fixes +seed, so the fuzz seed has a plusarg of its own
+    if ($value$plusargs("fuzz_seed=%d", fuzz_seed)) begin
+      rng = new(longint'(fuzz_seed));
+      u_mem.seed(fuzz_seed);
+      u_chan.seed(fuzz_seed + 11);
+      u_rx.seed(fuzz_seed + 23);
+      u_sink.seed(fuzz_seed + 37);
+    end
+    fuzz_wait_rng = new(longint'(fuzz_seed) + 1000);
+    // sequence numbers wrap past 65535 early in the run
+    next_seq = 65400 + (fuzz_seed % 100);
+    if (max_cycles == 2_000_000) max_cycles = 10_000 + longint'(total) * 7000;
+    input_timeout = FUZZ_TIMEOUT;
+    foreach (fuzz_by_code[c]) fuzz_by_code[c] = 0;
+    dsd_model_pkg::dsd_model_reset();
+    dsd_model_pkg::dsd_model_config(ill_cond, input_timeout);
+    fuzz_feed = 1;
+    configure();
+    // Jobs cut off by a reset are checked only in part, so draw until the checked count is reached
+    done = 0;
+    while (fuzz_checked < total) begin
+      int count;
+      int left;
+      left = total - fuzz_checked;
+      count = rng.chance(20) ? 1 : rng.range(2, 8);
+      if (count > left) count = left;
+      fuzz_batch(count, count == left);
+      done += count;
+    end
+    fuzz_progress(1);
+    fuzz_abandon_rest();
+    if (fuzz_packets.size() != 0)
+      fail($sformatf("%0d LLR packets without a job", fuzz_packets.size()));
 
-  codes = "";
-  for (int c = 0; c <= STATUS_ABORTED; c++)
-    codes = {codes, $sformatf(" code%0d=%0d", c, fuzz_by_code[c])};
-  $display("RESULT fuzz drawn=%0d checked=%0d%s hangs=%0d unflagged_corrupted_llrs=%0d", fuzz_drawn,
-           fuzz_checked, codes, fuzz_hangs, fuzz_unflagged);
-  $display("RESULT fuzz_detail intf_drawn=%0d intf_checked=%0d reset_cut=%0d packet_only=%0d %s",
-           fuzz_intf_drawn, fuzz_intf_checked, fuzz_reset_cut, fuzz_packet_only, $sformatf(
-           "abandoned=%0d rule_only=%0d failed=%0d llrs=%0d", fuzz_abandoned, fuzz_rule_only,
-           fuzz_failed_runs, fuzz_llrs_compared));
-  foreach (fuzz_events[name]) $display("fuzz event %s: %0d", name, fuzz_events[name]);
-  if (fuzz_hangs != 0) fail($sformatf("%0d hangs", fuzz_hangs));
-  if (fuzz_unflagged != 0) fail($sformatf("%0d unflagged corrupted LLRs", fuzz_unflagged));
-  if (total >= 150 && 4 * fuzz_intf_drawn < fuzz_drawn) begin
-    fail($sformatf("only %0d of %0d jobs drawn in interference mode", fuzz_intf_drawn, fuzz_drawn));
-  end
+    codes = "";
+    for (int c = 0; c <= STATUS_ABORTED; c++)
+      codes = {codes, $sformatf(" code%0d=%0d", c, fuzz_by_code[c])};
+    $display("RESULT fuzz drawn=%0d checked=%0d%s hangs=%0d unflagged_corrupted_llrs=%0d", fuzz_drawn,
+             fuzz_checked, codes, fuzz_hangs, fuzz_unflagged);
+    $display("RESULT fuzz_detail intf_drawn=%0d intf_checked=%0d reset_cut=%0d packet_only=%0d %s",
+             fuzz_intf_drawn, fuzz_intf_checked, fuzz_reset_cut, fuzz_packet_only, $sformatf(
+             "abandoned=%0d rule_only=%0d failed=%0d llrs=%0d", fuzz_abandoned, fuzz_rule_only,
+             fuzz_failed_runs, fuzz_llrs_compared));
+    foreach (fuzz_events[name]) $display("fuzz event %s: %0d", name, fuzz_events[name]);
+    if (fuzz_hangs != 0) fail($sformatf("%0d hangs", fuzz_hangs));
+    if (fuzz_unflagged != 0) fail($sformatf("%0d unflagged corrupted LLRs", fuzz_unflagged));
+    if (total >= 150 && 4 * fuzz_intf_drawn < fuzz_drawn) begin
+      fail($sformatf("only %0d of %0d jobs drawn in interference mode", fuzz_intf_drawn, fuzz_drawn));
+    end
 
-  // every kind of event must have been drawn in a run of this size
-  if (total >= 150) begin
-    string needed[] = '{
-        "abort",
-        "reset",
-        "fetch_error",
-        "status_write_error",
-        "status_write_error_mid",
-        "status_write_error_behind",
-        "no_status_checked",
-        "input_timeout",
-        "failed_status_write_checked",
-        "reset_cut_partial",
-        "tail_during_traffic",
-        "reserved_bits"
-    };
-    foreach (needed[n]) if (fuzz_count(needed[n]) == 0) fail({"fuzz never drew ", needed[n]});
-    if (fuzz_count_part("lost_tlast_end") == 0) fail("fuzz never drew a lost TLAST at a batch end");
-    if (fuzz_by_code[STATUS_FIELD_ERROR] == 0 || fuzz_by_code[STATUS_LENGTH_ERROR] == 0 ||
-        fuzz_by_code[STATUS_FRAMING_ERROR] == 0 || fuzz_by_code[STATUS_ABORTED] == 0 ||
-        fuzz_by_code[STATUS_INPUT_TIMEOUT] == 0) begin
-      fail("a completion code was never reported");
+    // every kind of event must have been drawn in a run of this size
+    if (total >= 150) begin
+      string needed[] = '{
+          "abort",
+          "reset",
+          "fetch_error",
+          "status_write_error",
+          "status_write_error_mid",
+          "status_write_error_behind",
+          "no_status_checked",
+          "input_timeout",
+          "failed_status_write_checked",
+          "reset_cut_partial",
+          "tail_during_traffic",
+          "reserved_bits"
+      };
+      foreach (needed[n]) if (fuzz_count(needed[n]) == 0) fail({"fuzz never drew ", needed[n]});
+      if (fuzz_count_part("lost_tlast_end") == 0) fail("fuzz never drew a lost TLAST at a batch end");
+      if (fuzz_by_code[STATUS_FIELD_ERROR] == 0 || fuzz_by_code[STATUS_LENGTH_ERROR] == 0 ||
+          fuzz_by_code[STATUS_FRAMING_ERROR] == 0 || fuzz_by_code[STATUS_ABORTED] == 0 ||
+          fuzz_by_code[STATUS_INPUT_TIMEOUT] == 0) begin
+        fail("a completion code was never reported");
+      end
     end
-  end
-  if (total >= 1000) begin
-    string faults[] = '{
-        "short",
-        "long",
-        "extra_tlast",
-        "extra_start",
-        "drop_beat",
-        "dup_beat",
-        "stale_copy",
-        "lost",
-        "lost_tlast",
-        "lost_start",
-        "stale_own",
-        "newer1",
-        "newer2",
-        "lost_tlast_end"
-    };
-    string fields[] = '{
-        "NT",
-        "NS",
-        "NI",
-        "T1",
-        "B",
-        "LLR_SCALE",
-        "LMAX",
-        "SYM_FIRST",
-        "SYM_COUNT",
-        "SYM_SUM",
-        "PRB_FIRST",
-        "PRB_COUNT",
-        "PRB_SUM",
-        "N_UNUSED",
-        "G_UNUSED",
-        "CAND_UNUSED",
-        "B_UNUSED",
-        "I_B",
-        "I_B_UNUSED",
-        "I_N",
-        "I_G",
-        "I_CAND",
-        "I_BUDGET"
-    };
-    string data[] = '{
-        "zero_column",
-        "tiny_column",
-        "huge_channel",
-        "sigma0",
-        "saturated",
-        "tiny_sigma2",
-        "huge_sigma2"
-    };
-    foreach (faults[f]) begin
-      if (fuzz_count({"chan_", faults[f]}) == 0) fail({"fuzz never drew chan_", faults[f]});
-      if (fuzz_count({"rx_", faults[f]}) == 0) fail({"fuzz never drew rx_", faults[f]});
+    if (total >= 1000) begin
+      string faults[] = '{
+          "short",
+          "long",
+          "extra_tlast",
+          "extra_start",
+          "drop_beat",
+          "dup_beat",
+          "stale_copy",
+          "lost",
+          "lost_tlast",
+          "lost_start",
+          "stale_own",
+          "newer1",
+          "newer2",
+          "lost_tlast_end"
+      };
+      string fields[] = '{
+          "NT",
+          "NS",
+          "NI",
+          "T1",
+          "B",
+          "LLR_SCALE",
+          "LMAX",
+          "SYM_FIRST",
+          "SYM_COUNT",
+          "SYM_SUM",
+          "PRB_FIRST",
+          "PRB_COUNT",
+          "PRB_SUM",
+          "N_UNUSED",
+          "G_UNUSED",
+          "CAND_UNUSED",
+          "B_UNUSED",
+          "I_B",
+          "I_B_UNUSED",
+          "I_N",
+          "I_G",
+          "I_CAND",
+          "I_BUDGET"
+      };
+      string data[] = '{
+          "zero_column",
+          "tiny_column",
+          "huge_channel",
+          "sigma0",
+          "saturated",
+          "tiny_sigma2",
+          "huge_sigma2"
+      };
+      foreach (faults[f]) begin
+        if (fuzz_count({"chan_", faults[f]}) == 0) fail({"fuzz never drew chan_", faults[f]});
+        if (fuzz_count({"rx_", faults[f]}) == 0) fail({"fuzz never drew rx_", faults[f]});
+      end
+      if (fuzz_count("chan_header_set") == 0 || fuzz_count("chan_header_clear") == 0) begin
+        fail("fuzz never drew a header bit error of both kinds");
+      end
+      foreach (fields[f])
+      if (fuzz_count({"desc_", fields[f]}) == 0) fail({"fuzz never drew desc_", fields[f]});
+      foreach (data[d]) if (fuzz_count_part(data[d]) == 0) fail({"fuzz never drew data ", data[d]});
     end
-    if (fuzz_count("chan_header_set") == 0 || fuzz_count("chan_header_clear") == 0) begin
-      fail("fuzz never drew a header bit error of both kinds");
-    end
-    foreach (fields[f])
-    if (fuzz_count({"desc_", fields[f]}) == 0) fail({"fuzz never drew desc_", fields[f]});
-    foreach (data[d]) if (fuzz_count_part(data[d]) == 0) fail({"fuzz never drew data ", data[d]});
-  end
-endtask
+  endtask
+endclass

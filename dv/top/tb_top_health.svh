@@ -701,132 +701,136 @@ task automatic health_reset_read();
   health_compare("after reset");
 endtask
 
-task automatic test_counters();
-  tb_job job;
-  backpressure(10);
-  health_zero();
-  health_new_sequence();
-  health_compare("after reset");
-  configure();
+class test_counters;
+  static task run();
+    tb_job job;
+    backpressure(10);
+    health_zero();
+    health_new_sequence();
+    health_compare("after reset");
+    configure();
 
-  health_directed_jobs();
-  kick();
-  health_run();
-  check_jobs();
-  health_collect();
-  health_compare("directed jobs");
-
-  input_timeout = 500;
-  configure();
-  health_new_sequence();
-  health_timeout_jobs();
-  kick();
-  health_run();
-  check_jobs();
-  health_collect();
-  health_compare("input time-out");
-  input_timeout = 32'h01_0000;
-  configure();
-
-  health_new_sequence();
-  health_bus_errors();
-  check_jobs();
-  health_collect();
-  health_compare("bus errors");
-
-  health_abort();
-  check_jobs();
-  health_collect();
-  health_compare("abort");
-
-  health_clear_race(0);
-  health_compare("clear while idle");
-  health_new_sequence();
-  health_submit(plain_job(4, 3, 1, 1, 30.0));
-  kick();
-  health_run();
-  check_jobs();
-  health_collect();
-  health_compare("one job after a clear");
-  health_clear_race(1);
-  health_compare("second clear while idle");
-
-  health_new_sequence();
-  health_read_timing();
-  check_jobs();
-  health_collect();
-  health_compare("read timing");
-  health_exokay();
-  health_collect();
-  health_compare("EXOKAY");
-  health_clear_at_completion(12);
-  health_compare("clear at job completion");
-
-  health_clear_mid_traffic();
-  check_jobs();
-  health_compare("clear in traffic");
-
-  health_reset_read();
-  configure();
-  job = plain_job(2, 1, 1, 1, 25.0);
-  health_submit(job);
-  kick();
-  health_run();
-  check_jobs();
-  health_collect();
-  health_compare("one job after reset");
-  expect_irq(
-      (1 << IRQ_JOB_DONE) | (1 << IRQ_JOB_ERROR) | (1 << IRQ_BUS_ERROR) | (1 << IRQ_ABORT_DONE), 0);
-endtask
-
-// With a small HEALTH_COUNT_W every busy counter must stop at its maximum
-task automatic test_counters_sat();
-  logic [31:0] previous[HEALTH_READ_WORDS];
-  logic [31:0] value;
-  bit saturated;
-  if (HEALTH_COUNT_W > 12) begin
-    fail($sformatf("counters_sat needs a small HEALTH_COUNT_W, the block has %0d", HEALTH_COUNT_W));
-    return;
-  end
-  backpressure(10);
-  health_zero();
-  health_new_sequence();
-  configure();
-  for (int round = 0; round < 3; round++) begin
-    for (int j = 0; j < 3; j++) begin
-      tb_job job;
-      job = plain_job(4, 2, 2, 1, 12.0);
-      job.llr_scale = 255;
-      job.lmax = 8;
-      job.sigma2[1] = 0;
-      for (int s = 0; s < RES_PER_PRB; s++) job.erase_missing[RES_PER_PRB+s] = 1;
-      job.build_chan_packet();
-      health_submit(job);
-    end
+    health_directed_jobs();
     kick();
     health_run();
     check_jobs();
     health_collect();
-    health_compare($sformatf("round %0d", round));
-    for (int c = 0; c < HEALTH_READ_WORDS; c++) begin
-      reg_read(REG_COUNTER_BASE + AXIL_ADDR_W'(4 * c), value);
-      if (round > 0 && value < previous[c]) begin
-        fail($sformatf("counter %0d stepped back from %0d to %0d", c, previous[c], value));
-      end
-      previous[c] = value;
-    end
-  end
-  saturated = 0;
-  foreach (previous[c]) if (longint'(previous[c]) == health_limit()) saturated = 1;
-  if (!saturated) fail("no counter reached its maximum");
+    health_compare("directed jobs");
 
-  health_clear();
-  health_compare("clear after saturation");
-  health_new_sequence();
-  health_submit(plain_job(2, 1, 1, 1, 25.0));
-  kick();
-  health_run();
-  check_jobs();
-  health_collect();
-  health_compare("one job after the clear");
-endtask
+    input_timeout = 500;
+    configure();
+    health_new_sequence();
+    health_timeout_jobs();
+    kick();
+    health_run();
+    check_jobs();
+    health_collect();
+    health_compare("input time-out");
+    input_timeout = 32'h01_0000;
+    configure();
+
+    health_new_sequence();
+    health_bus_errors();
+    check_jobs();
+    health_collect();
+    health_compare("bus errors");
+
+    health_abort();
+    check_jobs();
+    health_collect();
+    health_compare("abort");
+
+    health_clear_race(0);
+    health_compare("clear while idle");
+    health_new_sequence();
+    health_submit(plain_job(4, 3, 1, 1, 30.0));
+    kick();
+    health_run();
+    check_jobs();
+    health_collect();
+    health_compare("one job after a clear");
+    health_clear_race(1);
+    health_compare("second clear while idle");
+
+    health_new_sequence();
+    health_read_timing();
+    check_jobs();
+    health_collect();
+    health_compare("read timing");
+    health_exokay();
+    health_collect();
+    health_compare("EXOKAY");
+    health_clear_at_completion(12);
+    health_compare("clear at job completion");
+
+    health_clear_mid_traffic();
+    check_jobs();
+    health_compare("clear in traffic");
+
+    health_reset_read();
+    configure();
+    job = plain_job(2, 1, 1, 1, 25.0);
+    health_submit(job);
+    kick();
+    health_run();
+    check_jobs();
+    health_collect();
+    health_compare("one job after reset");
+    expect_irq(
+        (1 << IRQ_JOB_DONE) | (1 << IRQ_JOB_ERROR) | (1 << IRQ_BUS_ERROR) | (1 << IRQ_ABORT_DONE), 0);
+  endtask
+endclass
+
+// With a small HEALTH_COUNT_W every busy counter must stop at its maximum
+class test_counters_sat;
+  static task run();
+    logic [31:0] previous[HEALTH_READ_WORDS];
+    logic [31:0] value;
+    bit saturated;
+    if (HEALTH_COUNT_W > 12) begin
+      fail($sformatf("counters_sat needs a small HEALTH_COUNT_W, the block has %0d", HEALTH_COUNT_W));
+      return;
+    end
+    backpressure(10);
+    health_zero();
+    health_new_sequence();
+    configure();
+    for (int round = 0; round < 3; round++) begin
+      for (int j = 0; j < 3; j++) begin
+        tb_job job;
+        job = plain_job(4, 2, 2, 1, 12.0);
+        job.llr_scale = 255;
+        job.lmax = 8;
+        job.sigma2[1] = 0;
+        for (int s = 0; s < RES_PER_PRB; s++) job.erase_missing[RES_PER_PRB+s] = 1;
+        job.build_chan_packet();
+        health_submit(job);
+      end
+      kick();
+      health_run();
+      check_jobs();
+      health_collect();
+      health_compare($sformatf("round %0d", round));
+      for (int c = 0; c < HEALTH_READ_WORDS; c++) begin
+        reg_read(REG_COUNTER_BASE + AXIL_ADDR_W'(4 * c), value);
+        if (round > 0 && value < previous[c]) begin
+          fail($sformatf("counter %0d stepped back from %0d to %0d", c, previous[c], value));
+        end
+        previous[c] = value;
+      end
+    end
+    saturated = 0;
+    foreach (previous[c]) if (longint'(previous[c]) == health_limit()) saturated = 1;
+    if (!saturated) fail("no counter reached its maximum");
+
+    health_clear();
+    health_compare("clear after saturation");
+    health_new_sequence();
+    health_submit(plain_job(2, 1, 1, 1, 25.0));
+    kick();
+    health_run();
+    check_jobs();
+    health_collect();
+    health_compare("one job after the clear");
+  endtask
+endclass

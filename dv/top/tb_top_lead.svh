@@ -44,30 +44,32 @@ task automatic lead_gate_ahead(int chan_base, int rx_base, int prbs);
   u_rx.limit = -1;
 endtask
 
-task automatic test_lead_ahead();
-  int chan_base;
-  int rx_base;
-  int prbs;
-  backpressure(10);
-  configure();
-  chan_base = u_chan.accepted;
-  rx_base = u_rx.accepted;
-  prbs = 0;
-  for (int j = 0; j < 4; j++) begin
-    tb_job job;
-    job = plain_job(rng.range(2, 4), rng.range(0, 2), rng.range(1, 4), rng.range(1, 2), 25.0);
-    prbs += job.num_prbs();
-    submit(job);
-  end
-  kick();
-  fork
-    lead_gate_ahead(chan_base, rx_base, prbs);
-  join_none
-  run_until_done();
-  disable fork;
-  u_rx.limit = -1;
-  check_jobs();
-endtask
+class test_lead_ahead;
+  static task run();
+    int chan_base;
+    int rx_base;
+    int prbs;
+    backpressure(10);
+    configure();
+    chan_base = u_chan.accepted;
+    rx_base = u_rx.accepted;
+    prbs = 0;
+    for (int j = 0; j < 4; j++) begin
+      tb_job job;
+      job = plain_job(rng.range(2, 4), rng.range(0, 2), rng.range(1, 4), rng.range(1, 2), 25.0);
+      prbs += job.num_prbs();
+      submit(job);
+    end
+    kick();
+    fork
+      lead_gate_ahead(chan_base, rx_base, prbs);
+    join_none
+    run_until_done();
+    disable fork;
+    u_rx.limit = -1;
+    check_jobs();
+  endtask
+endclass
 
 // Sends one job with the channel exactly at the bound at every step, a group
 // of samples at a time, and counts the cycles in which the block refused a
@@ -126,56 +128,60 @@ task automatic lead_send_at(tb_job job, int extra, output int stalls);
   u_chan.limit = -1;
 endtask
 
-task automatic test_lead_bound();
-  int stalls;
-  int total;
-  backpressure(10);
-  configure();
-  total = 0;
-  for (int j = 0; j < 3; j++) begin
-    lead_send_at(plain_job(4 - j, 1, 3, 2, 25.0), 0, stalls);
-    total += stalls;
-    run_until_done();
-  end
-  $display("RESULT lead_bound chan_stall_cycles=%0d", total);
-  if (total != 0) fail($sformatf("channel READY low for %0d cycles within the lead bound", total));
-  check_jobs();
-endtask
+class test_lead_bound;
+  static task run();
+    int stalls;
+    int total;
+    backpressure(10);
+    configure();
+    total = 0;
+    for (int j = 0; j < 3; j++) begin
+      lead_send_at(plain_job(4 - j, 1, 3, 2, 25.0), 0, stalls);
+      total += stalls;
+      run_until_done();
+    end
+    $display("RESULT lead_bound chan_stall_cycles=%0d", total);
+    if (total != 0) fail($sformatf("channel READY low for %0d cycles within the lead bound", total));
+    check_jobs();
+  endtask
+endclass
 
 // One beat past the bound the channel must wait for the samples at every
 // step. A sender that finishes the channel packet before it starts the
 // samples completes for two PRBs (26 beats) and ends as INPUT_TIMEOUT with
 // every RE erased for three (39 beats).
-task automatic test_lead_past();
-  tb_job job;
-  int stalls;
-  int chan_base;
-  int rx_base;
-  bit reached;
-  backpressure(0);
-  input_timeout = 3000;
-  configure();
-  lead_send_at(plain_job(4, 1, 4, 1, 25.0), 1, stalls);
-  run_until_done();
-
-  for (int prbs = 2; prbs <= 3; prbs++) begin
-    job = plain_job(4, 1, prbs, 1, 25.0);
-    if (prbs == 3) begin
-      job.mark_missing_from(0);
-      job.exp_code = STATUS_INPUT_TIMEOUT;
-    end
-    chan_base = u_chan.accepted;
-    rx_base = u_rx.accepted;
-    u_rx.limit = rx_base;
-    submit(job);
-    kick();
-    lead_wait(u_chan.accepted, chan_base + job.chan_pkt.size(), 200_000, reached);
-    if (!reached) fail("channel packet never taken whole");
-    u_rx.limit = -1;
+class test_lead_past;
+  static task run();
+    tb_job job;
+    int stalls;
+    int chan_base;
+    int rx_base;
+    bit reached;
+    backpressure(0);
+    input_timeout = 3000;
+    configure();
+    lead_send_at(plain_job(4, 1, 4, 1, 25.0), 1, stalls);
     run_until_done();
-  end
-  check_jobs();
-endtask
+
+    for (int prbs = 2; prbs <= 3; prbs++) begin
+      job = plain_job(4, 1, prbs, 1, 25.0);
+      if (prbs == 3) begin
+        job.mark_missing_from(0);
+        job.exp_code = STATUS_INPUT_TIMEOUT;
+      end
+      chan_base = u_chan.accepted;
+      rx_base = u_rx.accepted;
+      u_rx.limit = rx_base;
+      submit(job);
+      kick();
+      lead_wait(u_chan.accepted, chan_base + job.chan_pkt.size(), 200_000, reached);
+      if (!reached) fail("channel packet never taken whole");
+      u_rx.limit = -1;
+      run_until_done();
+    end
+    check_jobs();
+  endtask
+endclass
 
 // R4-4: job B's channel packet is sent while the samples are still in job A.
 // The block must take A's channel packet and B's start beat, and no more,
@@ -214,70 +220,74 @@ task automatic lead_packet_ahead(tb_job job_a, tb_job job_b, output int rx_base)
   if (!reached) fail("no LLR of job A before its input ended");
 endtask
 
-task automatic test_lead_abort_stale();
-  tb_job job_a;
-  tb_job job_b;
-  tb_job job_c;
-  int rx_base;
-  bit seen;
-  backpressure(10);
-  configure();
-  job_a = plain_job(4, 1, 3, 1, 25.0);
-  job_a.check_mode = CHECK_ABORT;
-  job_a.exp_code = STATUS_ABORTED;
-  job_b = plain_job(4, 1, 1, 1, 25.0);
-  job_b.check_mode = CHECK_ABORT;
-  job_b.exp_code = STATUS_ABORTED;
-  lead_packet_ahead(job_a, job_b, rx_base);
+class test_lead_abort_stale;
+  static task run();
+    tb_job job_a;
+    tb_job job_b;
+    tb_job job_c;
+    int rx_base;
+    bit seen;
+    backpressure(10);
+    configure();
+    job_a = plain_job(4, 1, 3, 1, 25.0);
+    job_a.check_mode = CHECK_ABORT;
+    job_a.exp_code = STATUS_ABORTED;
+    job_b = plain_job(4, 1, 1, 1, 25.0);
+    job_b.check_mode = CHECK_ABORT;
+    job_b.exp_code = STATUS_ABORTED;
+    lead_packet_ahead(job_a, job_b, rx_base);
 
-  // A's samples must drain; B's wait at the source until after the restart
-  reg_write(REG_CTRL, 32'h3);
-  u_rx.limit = rx_base + job_a.rx_pkt.size();
-  wait_irq(IRQ_ABORT_DONE, 200_000, seen);
-  if (!seen) fail("ABORT_DONE never set");
-  reg_expect(REG_CTRL, 32'h3, 32'h0, "after abort");
-  if (u_rx.accepted - rx_base != job_a.rx_pkt.size()) begin
-    fail($sformatf("%0d of A's samples taken after the abort", u_rx.accepted - rx_base));
-  end
+    // A's samples must drain; B's wait at the source until after the restart
+    reg_write(REG_CTRL, 32'h3);
+    u_rx.limit = rx_base + job_a.rx_pkt.size();
+    wait_irq(IRQ_ABORT_DONE, 200_000, seen);
+    if (!seen) fail("ABORT_DONE never set");
+    reg_expect(REG_CTRL, 32'h3, 32'h0, "after abort");
+    if (u_rx.accepted - rx_base != job_a.rx_pkt.size()) begin
+      fail($sformatf("%0d of A's samples taken after the abort", u_rx.accepted - rx_base));
+    end
 
-  job_c = plain_job(4, 1, 2, 1, 25.0);
-  submit(job_c);
-  reg_write(REG_CTRL, 32'h1);
-  kick();
-  wait_cycles(200);
-  u_rx.limit = -1;
-  run_until_done();
-  check_jobs();
-  if (!jobs[2].got_status || jobs[2].got_code != STATUS_OK) fail("job C not clean after the abort");
-  if (u_rx.pending() != 0 || u_chan.pending() != 0) fail("stale input left at the sources");
-endtask
+    job_c = plain_job(4, 1, 2, 1, 25.0);
+    submit(job_c);
+    reg_write(REG_CTRL, 32'h1);
+    kick();
+    wait_cycles(200);
+    u_rx.limit = -1;
+    run_until_done();
+    check_jobs();
+    if (!jobs[2].got_status || jobs[2].got_code != STATUS_OK) fail("job C not clean after the abort");
+    if (u_rx.pending() != 0 || u_chan.pending() != 0) fail("stale input left at the sources");
+  endtask
+endclass
 
-task automatic test_lead_timeout_stale();
-  tb_job job_a;
-  tb_job job_b;
-  tb_job job_c;
-  int rx_base;
-  bit reached;
-  backpressure(10);
-  input_timeout = 2000;
-  configure();
-  job_a = plain_job(4, 1, 3, 1, 25.0);
-  job_a.mark_missing_from(2 * RES_PER_PRB);
-  job_a.exp_code = STATUS_INPUT_TIMEOUT;
-  job_b = plain_job(4, 1, 1, 1, 25.0);
-  job_b.mark_missing_from(0);
-  job_b.exp_code = STATUS_INPUT_TIMEOUT;
-  lead_packet_ahead(job_a, job_b, rx_base);
+class test_lead_timeout_stale;
+  static task run();
+    tb_job job_a;
+    tb_job job_b;
+    tb_job job_c;
+    int rx_base;
+    bit reached;
+    backpressure(10);
+    input_timeout = 2000;
+    configure();
+    job_a = plain_job(4, 1, 3, 1, 25.0);
+    job_a.mark_missing_from(2 * RES_PER_PRB);
+    job_a.exp_code = STATUS_INPUT_TIMEOUT;
+    job_b = plain_job(4, 1, 1, 1, 25.0);
+    job_b.mark_missing_from(0);
+    job_b.exp_code = STATUS_INPUT_TIMEOUT;
+    lead_packet_ahead(job_a, job_b, rx_base);
 
-  // A and B time out; B's samples then arrive while C waits for its own
-  wait_head(job_b.ring_index + 1, 100_000, reached);
-  if (!reached) fail("jobs A and B did not end on the time-out");
-  job_c = plain_job(4, 1, 2, 1, 25.0);
-  submit(job_c);
-  kick();
-  u_rx.limit = -1;
-  run_until_done();
-  check_jobs();
-  if (u_rx.pending() != 0 || u_chan.pending() != 0) fail("stale input left at the sources");
-endtask
+    // A and B time out; B's samples then arrive while C waits for its own
+    wait_head(job_b.ring_index + 1, 100_000, reached);
+    if (!reached) fail("jobs A and B did not end on the time-out");
+    job_c = plain_job(4, 1, 2, 1, 25.0);
+    submit(job_c);
+    kick();
+    u_rx.limit = -1;
+    run_until_done();
+    check_jobs();
+    if (u_rx.pending() != 0 || u_chan.pending() != 0) fail("stale input left at the sources");
+  endtask
+endclass
 

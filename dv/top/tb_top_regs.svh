@@ -127,7 +127,7 @@ function automatic fuzz_run meet_job(int nt = 2);
   job.build_packets();
   run.chan_clean = job.chan_pkt;
   run.rx_clean   = job.rx_pkt;
-  fuzz_mark(run);
+  fuzz_steps::fuzz_mark(run);
   run.tb_reject = 0;
   return run;
 endfunction
@@ -157,13 +157,13 @@ task automatic meet_idle(string what, longint limit = 100_000);
     end
     wait_cycles(10);
   end
-  fuzz_progress(0);
+  fuzz_steps::fuzz_progress(0);
 endtask
 
 // A clean job takes the packets that an abort left with the sources as
 // stale, so that no later hold stops a source inside one of them
 task automatic meet_flush_stale(string what);
-  fuzz_submit(meet_job(), 0);
+  fuzz_steps::fuzz_submit(meet_job(), 0);
   kick();
   meet_idle(what);
   if (u_chan.pending() != 0 || u_rx.pending() != 0) fail({what, ": packets left at the sources"});
@@ -231,7 +231,7 @@ task automatic meet_enable_bus_error(int offset, ref int hits);
   u_mem.read_error[u_mem.reads_started] = 2'b10;
   u_mem.read_error_beat = 0;
   run = meet_job();
-  fuzz_submit(run, 0);
+  fuzz_steps::fuzz_submit(run, 0);
   meet_clear_trace();
   kick();
   start = cycle;
@@ -272,7 +272,7 @@ task automatic meet_enable_abort_end(int offset, ref int hits);
   u_chan.hold = 1;
   u_rx.hold = 1;
   run = meet_job();
-  fuzz_submit(run, 0);
+  fuzz_steps::fuzz_submit(run, 0);
   kick();
   wait_cycles(200);
   u_mem.b_stall = 100;
@@ -314,7 +314,7 @@ task automatic meet_abort_last_status(int offset, ref int hits);
   meet_irq_reset(32'h1 << IRQ_JOB_DONE);
   u_mem.b_stall = 100;
   run = meet_job();
-  fuzz_submit(run, 0);
+  fuzz_steps::fuzz_submit(run, 0);
   meet_clear_trace();
   kick();
   meet_hold_status_write("ABORT meeting the last status write");
@@ -373,7 +373,7 @@ task automatic meet_abort_twice(ref int hits);
   u_chan.hold = 1;
   u_rx.hold = 1;
   run = meet_job();
-  fuzz_submit(run, 0);
+  fuzz_steps::fuzz_submit(run, 0);
   kick();
   wait_cycles(200);
   u_mem.b_stall = 100;
@@ -408,7 +408,7 @@ task automatic meet_w1c_event(int offset, ref int hits);
   meet_irq_reset(32'h1 << IRQ_JOB_DONE);
   u_mem.b_stall = 100;
   run = meet_job();
-  fuzz_submit(run, 0);
+  fuzz_steps::fuzz_submit(run, 0);
   meet_clear_trace();
   kick();
   meet_hold_status_write("W1C meeting JOB_DONE");
@@ -445,11 +445,11 @@ task automatic meet_abort_status_ack(int offset, ref int hits);
   u_mem.b_stall = 100;
   first = meet_job();
   second = meet_job();
-  fuzz_submit(first, 0);
+  fuzz_steps::fuzz_submit(first, 0);
   // the second job's input waits behind a long gap, so it stays in the table
   second.job.chan_pkt[0].delay = 3000;
   second.job.rx_pkt[0].delay   = 3000;
-  fuzz_submit(second, 0);
+  fuzz_steps::fuzz_submit(second, 0);
   meet_clear_trace();
   kick();
   meet_hold_status_write("ABORT meeting a status acknowledge");
@@ -483,8 +483,8 @@ task automatic meet_tail_in_fetch(int offset, ref int hits);
   meet_irq_reset(32'h0);
   first  = meet_job();
   second = meet_job();
-  fuzz_submit(first, 0);
-  fuzz_submit(second, 0);
+  fuzz_steps::fuzz_submit(first, 0);
+  fuzz_steps::fuzz_submit(second, 0);
   second_addr   = fuzz_ring_base + AXI_ADDR_W'(64 * second.ring_index);
   u_mem.r_stall = 100;
   meet_clear_trace();
@@ -576,61 +576,63 @@ function automatic bit meet_case(string name);
   return only == name;
 endfunction
 
-task automatic test_reg_meet();
-  int hits;
-  meet_start();
+class test_reg_meet;
+  static task run();
+    int hits;
+    meet_start();
 
-  if (meet_case("enable_bus_error")) begin
-    hits = 0;
-    for (int offset = -6; offset <= 10; offset++) meet_enable_bus_error(offset, hits);
-    meet_require("enable_bus_error", hits);
-  end
+    if (meet_case("enable_bus_error")) begin
+      hits = 0;
+      for (int offset = -6; offset <= 10; offset++) meet_enable_bus_error(offset, hits);
+      meet_require("enable_bus_error", hits);
+    end
 
-  if (meet_case("enable_abort_end")) begin
-    hits = 0;
-    for (int offset = -6; offset <= 10; offset++) meet_enable_abort_end(offset, hits);
-    meet_require("enable_abort_end", hits);
-  end
+    if (meet_case("enable_abort_end")) begin
+      hits = 0;
+      for (int offset = -6; offset <= 10; offset++) meet_enable_abort_end(offset, hits);
+      meet_require("enable_abort_end", hits);
+    end
 
-  if (meet_case("abort_last_status")) begin
-    hits = 0;
-    for (int offset = -6; offset <= 10; offset++) meet_abort_last_status(offset, hits);
-    meet_require("abort_last_status", hits);
-  end
+    if (meet_case("abort_last_status")) begin
+      hits = 0;
+      for (int offset = -6; offset <= 10; offset++) meet_abort_last_status(offset, hits);
+      meet_require("abort_last_status", hits);
+    end
 
-  if (meet_case("abort_during_abort")) begin
-    hits = 0;
-    for (int trial = 0; trial < 3; trial++) meet_abort_twice(hits);
-    meet_require("abort_during_abort", hits);
-  end
+    if (meet_case("abort_during_abort")) begin
+      hits = 0;
+      for (int trial = 0; trial < 3; trial++) meet_abort_twice(hits);
+      meet_require("abort_during_abort", hits);
+    end
 
-  if (meet_case("w1c_event")) begin
-    hits = 0;
-    for (int offset = -6; offset <= 10; offset++) meet_w1c_event(offset, hits);
-    meet_require("w1c_event", hits);
-  end
+    if (meet_case("w1c_event")) begin
+      hits = 0;
+      for (int offset = -6; offset <= 10; offset++) meet_w1c_event(offset, hits);
+      meet_require("w1c_event", hits);
+    end
 
-  if (meet_case("abort_status_ack")) begin
-    hits = 0;
-    for (int offset = -6; offset <= 10; offset++) meet_abort_status_ack(offset, hits);
-    meet_require("abort_status_ack", hits);
-  end
+    if (meet_case("abort_status_ack")) begin
+      hits = 0;
+      for (int offset = -6; offset <= 10; offset++) meet_abort_status_ack(offset, hits);
+      meet_require("abort_status_ack", hits);
+    end
 
-  if (meet_case("tail_during_fetch")) begin
-    hits = 0;
-    for (int offset = 0; offset < 8; offset++) meet_tail_in_fetch(offset, hits);
-    meet_require("tail_during_fetch", hits);
-  end
+    if (meet_case("tail_during_fetch")) begin
+      hits = 0;
+      for (int offset = 0; offset < 8; offset++) meet_tail_in_fetch(offset, hits);
+      meet_require("tail_during_fetch", hits);
+    end
 
-  if (meet_case("read_write")) begin
-    hits = 0;
-    for (int offset = -6; offset <= 6; offset++) meet_read_write(offset, hits);
-    meet_require("read_write_same_register", hits);
-  end
+    if (meet_case("read_write")) begin
+      hits = 0;
+      for (int offset = -6; offset <= 6; offset++) meet_read_write(offset, hits);
+      meet_require("read_write_same_register", hits);
+    end
 
-  fuzz_progress(1);
-  $display("RESULT meet jobs=%0d", fuzz_checked);
-endtask
+    fuzz_steps::fuzz_progress(1);
+    $display("RESULT meet jobs=%0d", fuzz_checked);
+  endtask
+endclass
 
 // Ring registers changed between two rings, with the block idle
 task automatic ring_move(logic [AXI_ADDR_W-1:0] base, int size, int new_ill_cond);
@@ -687,7 +689,7 @@ task automatic ring_batch(int count);
   int first;
   first = tail;
   meet_clear_trace();
-  for (int i = 0; i < count; i++) fuzz_submit(meet_job(rng.range(1, 4)), 0);
+  for (int i = 0; i < count; i++) fuzz_steps::fuzz_submit(meet_job(rng.range(1, 4)), 0);
   kick();
   meet_idle("ring batch");
   ring_check_fetches(fuzz_ring_base, first, count, fuzz_ring_size);
@@ -703,34 +705,36 @@ function automatic void ring_poison(logic [AXI_ADDR_W-1:0] base, int first, int 
   end
 endfunction
 
-task automatic test_ring_change();
-  logic [AXI_ADDR_W-1:0] second_base;
-  logic [AXI_ADDR_W-1:0] third_base;
-  backpressure(10);
-  meet_start();
+class test_ring_change;
+  static task run();
+    logic [AXI_ADDR_W-1:0] second_base;
+    logic [AXI_ADDR_W-1:0] third_base;
+    backpressure(10);
+    meet_start();
 
-  // three jobs on the first ring
-  ring_batch(3);
+    // three jobs on the first ring
+    ring_batch(3);
 
-  // a smaller ring elsewhere, which wraps after two jobs; the old ring's
-  // next entries hold descriptors that must never be read
-  ring_poison(RING_BASE, 3, 6);
-  second_base = 32'h0008_0000 + 32'(64 * rng.range(0, 255));
-  ring_move(second_base, 5, 40);
-  ring_batch(4);
-  ring_batch(3);
+    // a smaller ring elsewhere, which wraps after two jobs; the old ring's
+    // next entries hold descriptors that must never be read
+    ring_poison(RING_BASE, 3, 6);
+    second_base = 32'h0008_0000 + 32'(64 * rng.range(0, 255));
+    ring_move(second_base, 5, 40);
+    ring_batch(4);
+    ring_batch(3);
 
-  // RING_SIZE = 0 stands for 65,536 descriptors
-  ring_poison(second_base, 0, 5);
-  third_base = 32'h0010_0000;
-  ring_move(third_base, 0, 16);
-  ring_batch(3);
+    // RING_SIZE = 0 stands for 65,536 descriptors
+    ring_poison(second_base, 0, 5);
+    third_base = 32'h0010_0000;
+    ring_move(third_base, 0, 16);
+    ring_batch(3);
 
-  // and back to the first ring
-  ring_move(RING_BASE, RING_SIZE, 16);
-  ring_batch(2);
+    // and back to the first ring
+    ring_move(RING_BASE, RING_SIZE, 16);
+    ring_batch(2);
 
-  fuzz_progress(1);
-  $display("RESULT ring_change jobs=%0d", fuzz_checked);
-  if (fuzz_checked != 15) fail($sformatf("%0d jobs checked, 15 sent", fuzz_checked));
-endtask
+    fuzz_steps::fuzz_progress(1);
+    $display("RESULT ring_change jobs=%0d", fuzz_checked);
+    if (fuzz_checked != 15) fail($sformatf("%0d jobs checked, 15 sent", fuzz_checked));
+  endtask
+endclass

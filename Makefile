@@ -93,13 +93,11 @@ $(INTF_CASES): $(CASES)/%/.done: dv/gen/dsd_cases.py dv/gen/intf_cases.py dv/gen
 	OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*
 	touch $@
 
-# Line, branch and user coverage under Verilator. The top-level testbench does
-# not build under Verilator in useful time yet, so the figures come from the
-# unit tests, and the test plan's cover points are checked by the top-level
-# tests of make test (doc/verification.rst, "Coverage"). COVERAGE_TESTS can
-# name the top-level tests as well.
+# Line, branch and user coverage under Verilator: the unit tests and the
+# top-level tests of make test, merged. The target tests run in make test only,
+# because each of them runs for minutes (doc/verification.rst, "Coverage").
 COVERAGE = $(BUILD)/coverage
-COVERAGE_TESTS = $(UNIT_TESTS)
+COVERAGE_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
 COVERAGE_PLAN =
 coverage-run:
 	CCACHE_DIR=$(abspath $(BUILD))/ccache python3 dv/coverage/run_verilator.py --out $(COVERAGE) \

@@ -14,19 +14,18 @@ import threading
 import time
 
 VERILATOR_OPTIONS = [
-    "--binary", "--timing", "--assert",
+    "--cc", "--exe", "--main", "--timing", "--assert",
     "--coverage-line", "--coverage-user",
     "--x-initial", "unique",
     "-Wno-fatal", "-Wno-lint", "-Wno-style",
     # Gate optimisation takes most of the top-level testbench's conversion time
     "-fno-gate",
+    "--output-split", "20000", "--output-split-cfuncs", "2000",
 ]
 
 TESTBENCH_VLT = "dv/coverage/testbench.vlt"
 
-# The top-level testbench gives large C++ files, which compile far faster
-# without optimization
-OPT_FLAGS = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+OPT_FLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 
 def make_flags():
@@ -35,6 +34,30 @@ def make_flags():
     if shutil.which("ccache"):
         flags.append("OBJCACHE=ccache")
     return flags
+
+
+class Jobserver:
+    """A make jobserver shared by every conversion, compile and test, so that
+    no more than --jobs of them run at once whatever mix of builds is open."""
+
+    def __init__(self, folder, jobs):
+        self.path = os.path.join(folder, "jobserver.fifo")
+        if os.path.exists(self.path):
+            os.remove(self.path)
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        os.write(self.fd, b"+" * jobs)
+
+    def run(self, command, **options):
+        """Run a command on one token (a make joins the server for more) and
+        give its status and its time after the wait for the token."""
+        token = os.read(self.fd, 1)
+        start = time.monotonic()
+        try:
+            env = dict(os.environ, MAKEFLAGS=f"-j --jobserver-auth=fifo:{self.path}")
+            return subprocess.call(command, env=env, **options), time.monotonic() - start
+        finally:
+            os.write(self.fd, token)
 
 
 def parse_spec(spec, random_init):
@@ -71,26 +94,57 @@ def build_name(test):
     return f"{test['top']}{suffix}"
 
 
-def run_build(key, root, out, jobs):
+def largest_function(folder):
+    """Size in bytes and name of the largest function in the generated C++."""
+    best = (0, "")
+    header = re.compile(r"^[A-Za-z][^;]*\)\s*(const\s*)?\{\s*$")
+    for name in os.listdir(folder):
+        if not name.endswith(".cpp"):
+            continue
+        current, size = None, 0
+        with open(os.path.join(folder, name), encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                if current is None:
+                    if header.match(line):
+                        current, size = line, len(line)
+                    continue
+                size += len(line)
+                if line.startswith("}"):
+                    best = max(best, (size, current.split("(")[0].split()[-1]))
+                    current = None
+    return best
+
+
+def run_build(key, root, out, jobserver):
     filelist, top, build = key
     folder = os.path.join(out, "obj", build_name({"top": top, "build": build}))
     log = folder + ".build.log"
     os.makedirs(folder, exist_ok=True)
-    command = (["verilator"] + VERILATOR_OPTIONS +
-               ["--top-module", top, TESTBENCH_VLT, "-f", filelist, *build,
-                "-Mdir", folder, "-j", str(jobs), "--build-jobs", str(jobs),
-                "-MAKEFLAGS", " ".join(make_flags())])
-    start = time.monotonic()
-    with open(log, "w") as handle:
-        handle.write(" ".join(shlex.quote(c) for c in command) + "\n")
-        handle.flush()
-        status = subprocess.call(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT)
+    convert = (["verilator"] + VERILATOR_OPTIONS +
+               ["--top-module", top, TESTBENCH_VLT, "-f", filelist, *build, "-Mdir", folder])
+    compile_ = ["make", "-C", folder, "-f", f"V{top}.mk", *make_flags()]
     binary = os.path.join(folder, "V" + top)
+    if os.path.exists(binary):
+        os.remove(binary)
+    times = []
+    status = 0
+    with open(log, "w") as handle:
+        for command in (convert, compile_):
+            handle.write(" ".join(shlex.quote(c) for c in command) + "\n")
+            handle.flush()
+            status, seconds = jobserver.run(command, cwd=root, stdout=handle,
+                                            stderr=subprocess.STDOUT)
+            times.append(seconds)
+            if status != 0:
+                break
     ok = status == 0 and os.path.exists(binary)
-    return ok, binary, log, time.monotonic() - start
+    size, function = largest_function(folder)
+    summary = ", ".join(f"{what} {seconds:.0f} s" for what, seconds in zip(("conversion", "C++"), times))
+    summary += f", largest function {size / 1e6:.2f} MB ({function})"
+    return ok, binary, log, summary
 
 
-def run_test(test, binary, root, out, timeout, seed):
+def run_test(test, binary, root, out, timeout, seed, jobserver):
     log = os.path.join(out, test["name"] + ".log")
     coverage = os.path.join(out, "cov", test["name"] + ".dat")
     if os.path.exists(coverage):
@@ -99,20 +153,19 @@ def run_test(test, binary, root, out, timeout, seed):
                f"+verilator+coverage+file+{coverage}", *test["plusargs"]]
     if test["rand"]:
         command.append("+verilator+rand+reset+2")
-    start = time.monotonic()
     with open(log, "w") as handle:
         handle.write(" ".join(shlex.quote(c) for c in command) + "\n")
         handle.flush()
         try:
-            status = subprocess.call(command, cwd=root, stdout=handle,
-                                     stderr=subprocess.STDOUT, timeout=timeout)
+            status, seconds = jobserver.run(command, cwd=root, stdout=handle,
+                                            stderr=subprocess.STDOUT, timeout=timeout)
         except subprocess.TimeoutExpired:
             handle.write(f"\ntime-out after {timeout} s\n")
-            status = -1
+            status, seconds = -1, timeout
     with open(log, errors="replace") as handle:
         passed = any(line.startswith("TEST PASSED") for line in handle)
     ok = status == 0 and passed and os.path.exists(coverage)
-    return ok, time.monotonic() - start
+    return ok, seconds
 
 
 def main():
@@ -147,22 +200,22 @@ def main():
         with lock:
             print(text, flush=True)
 
-    # Tests start as soon as their build is done, the largest builds first
-    # Conversion is single-threaded, so builds run side by side
-    build_jobs = 2
-    builders = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    # Builds run side by side, the largest first, and each build's tests start
+    # as soon as it is done. The jobserver holds the whole run to --jobs.
+    jobserver = Jobserver(out, args.jobs)
+    builders = concurrent.futures.ThreadPoolExecutor(max_workers=len(keys))
     runners = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
     pending = []
 
     def test_task(test, binary):
-        ok, seconds = run_test(test, binary, root, out, args.timeout, args.seed)
+        ok, seconds = run_test(test, binary, root, out, args.timeout, args.seed, jobserver)
         results[test["name"]] = ok
         say(f"{'PASS' if ok else 'FAIL'} {test['name']} ({seconds:.0f} s)")
 
     def build_task(key):
-        ok, binary, log, seconds = run_build(key, root, out, build_jobs)
+        ok, binary, log, summary = run_build(key, root, out, jobserver)
         say(f"built {build_name({'top': key[1], 'build': key[2]})} "
-            f"({'ok' if ok else 'failed'}, {seconds:.0f} s)")
+            f"({'ok' if ok else 'failed'}: {summary})")
         for test in tests:
             if (test["filelist"], test["top"], test["build"]) != key:
                 continue

@@ -89,9 +89,13 @@ def parse_spec(spec, random_init):
             "build": tuple(build), "plusargs": plusargs, "rand": rand}
 
 
-def build_name(test):
-    suffix = "".join("_" + b[2:].replace("=", "_") for b in test["build"])
-    return f"{test['top']}{suffix}"
+def build_name(key):
+    """Folder name of a build: the top, the file list unless it is files.f,
+    and the parameters."""
+    filelist, top, build = key
+    stem = os.path.splitext(os.path.basename(filelist))[0]
+    name = top if stem == "files" else f"{top}_{stem}"
+    return name + "".join("_" + b[2:].replace("=", "_") for b in build)
 
 
 def largest_function(folder):
@@ -117,7 +121,7 @@ def largest_function(folder):
 
 def run_build(key, root, out, jobserver):
     filelist, top, build = key
-    folder = os.path.join(out, "obj", build_name({"top": top, "build": build}))
+    folder = os.path.join(out, "obj", build_name(key))
     log = folder + ".build.log"
     os.makedirs(folder, exist_ok=True)
     convert = (["verilator"] + VERILATOR_OPTIONS +
@@ -214,7 +218,7 @@ def main():
 
     def build_task(key):
         ok, binary, log, summary = run_build(key, root, out, jobserver)
-        say(f"built {build_name({'top': key[1], 'build': key[2]})} "
+        say(f"built {build_name(key)} "
             f"({'ok' if ok else 'failed'}: {summary})")
         for test in tests:
             if (test["filelist"], test["top"], test["build"]) != key:

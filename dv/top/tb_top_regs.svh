@@ -539,6 +539,9 @@ task automatic meet_read_write(int offset, ref int hits);
       reg_read(REG_IRQ_ENABLE, data);
     end
   join
+  // The read returns on the edge that the monitor records it on, and the two
+  // run in either order, so wait for the record before reading the trace.
+  wait (meet_reads.size() > 0);
   write_cycle = meet_write_cycle(REG_IRQ_ENABLE);
   ar_cycle = (meet_ar_cycles.size() > 0) ? meet_ar_cycles[0] : -1;
   r_cycle = (meet_reads.size() > 0) ? meet_reads[0].cycle : -1;

@@ -94,11 +94,12 @@ $(INTF_CASES): $(CASES)/%/.done: dv/gen/dsd_cases.py dv/gen/intf_cases.py dv/gen
 	touch $@
 
 # Line, branch and user coverage under Verilator: the unit tests and the
-# top-level tests of make test, merged. The target tests run in make test only,
-# because each of them runs for minutes (doc/verification.rst, "Coverage").
+# top-level tests of make test, merged, with the test plan's cover points
+# required. The target tests run in make test only, because each of them runs
+# for minutes (doc/verification.rst, "Coverage").
 COVERAGE = $(BUILD)/coverage
 COVERAGE_TESTS = $(UNIT_TESTS) $(TOP_TESTS)
-COVERAGE_PLAN =
+COVERAGE_PLAN = --plan doc/verification.rst
 coverage-run:
 	CCACHE_DIR=$(abspath $(BUILD))/ccache python3 dv/coverage/run_verilator.py --out $(COVERAGE) \
 	  --jobs $(JOBS) --random-init="$(RANDOM_INIT)" --known "$(KNOWN_ISSUES)" $(COVERAGE_TESTS)

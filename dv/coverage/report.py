@@ -49,20 +49,66 @@ def read_exclusions(path):
 
 
 def required_cover_points(path):
-    """Names in the first column of the tables under 'Cover points', in double backquotes."""
-    names = []
+    """Points of the table under 'Cover points': names in double backquotes in
+    the first column, with <...> standing for any part of a name. A row whose
+    test column reads 'none' is listed for no test and not required."""
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().splitlines()
     inside = False
+    borders = 0
+    rows = []
     for index, line in enumerate(lines):
         if index + 1 < len(lines) and set(lines[index + 1]) == {"-"} and len(lines[index + 1]) >= len(line) > 0:
             inside = line.strip() == "Cover points"
+            borders = 0
             continue
-        if inside:
-            match = re.match(r"^``([A-Za-z_][\w.]*)``\s", line)
-            if match:
-                names.append(match.group(1))
-    return names
+        if not inside:
+            continue
+        if re.match(r"^=+( +=+)+$", line):
+            borders += 1
+            last_column = line.rindex(" =") + 1
+            continue
+        # Rows lie between the second and the third border line
+        if borders != 2 or not line.strip():
+            continue
+        first = line.split(" ", 1)[0] if line.startswith("``") else ""
+        names = re.findall(r"``([^`]+)``", first)
+        tests = line[last_column:].strip()
+        # A name ending in a comma goes on with the next line's name
+        if names and not (rows and rows[-1]["open"]):
+            rows.append({"names": names, "tests": tests, "open": first.endswith(",")})
+        elif rows:
+            rows[-1]["names"] += names
+            rows[-1]["tests"] = (rows[-1]["tests"] + " " + tests).strip()
+            rows[-1]["open"] = first.endswith(",")
+    required, unlisted = [], []
+    for row in rows:
+        target = unlisted if row["tests"].split(",")[0].strip() == "none" else required
+        target += row["names"]
+    return required, unlisted
+
+
+def logged_cover_counts(inputs):
+    """Sum of the 'COVER name hits' lines in the log of every test that has a
+    coverage file."""
+    counts = collections.defaultdict(int)
+    pattern = re.compile(r"^COVER (\w+) (\d+)")
+    for data in inputs:
+        log = os.path.join(os.path.dirname(os.path.dirname(data)),
+                           os.path.splitext(os.path.basename(data))[0] + ".log")
+        if not os.path.exists(log):
+            raise ValueError(f"{log}: no log beside the coverage file {data}")
+        with open(log, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                match = pattern.match(line)
+                if match:
+                    counts[match.group(1)] += int(match.group(2))
+    return counts
+
+
+def name_pattern(name):
+    return re.compile("^" + re.sub(r"<[^>]*>", r"\\w+", re.escape(name).replace(r"\<", "<")
+                                   .replace(r"\>", ">")) + "$")
 
 
 def main():
@@ -147,22 +193,38 @@ def main():
         print(f"  missed {label} ({source}:{line_number})")
     bins_hit = sum(1 for c in bins.values() if c)
     print(f"covergroup bins: {bins_hit} hit, {len(bins) - bins_hit} missed")
-    required = required_cover_points(args.plan) if args.plan else []
+    required, unlisted = required_cover_points(args.plan) if args.plan else ([], [])
     if args.plan and not required:
         print("user cover points: the test plan names no required cover point")
+        status = 1
     labels = collections.defaultdict(int)
     for (label, _, _), count in user.items():
         labels[label] += count
         # The shared cover macro labels a point cover_<name>
         if label.startswith("cover_"):
             labels[label[len("cover_"):]] += count
+    # Verilator keeps one point for all copies of a cover in a generate loop
+    # (level<k>_<mod>), so the counts by name that each test prints from its
+    # cover package are added from the same tests' logs.
+    for name, count in logged_cover_counts(inputs).items():
+        labels[name] += count
+    hit_required = 0
     for name in required:
-        if name not in labels:
+        pattern = name_pattern(name)
+        matches = [label for label in labels if pattern.match(label)]
+        if not matches:
             print(f"required cover point {name} is not in the coverage data")
             status = 1
-        elif labels[name] == 0:
-            print(f"required cover point {name} was never hit")
-            status = 1
+            continue
+        for label in sorted(matches):
+            if labels[label] == 0:
+                print(f"required cover point {label} was never hit")
+                status = 1
+            else:
+                hit_required += 1
+    if args.plan:
+        print(f"test plan cover points: {hit_required} required points hit; "
+              f"not required, listed for no test: {', '.join(unlisted) or 'none'}")
     print(f"missed design points are listed in {os.path.join(args.out, 'missed.txt')}")
     return status
 

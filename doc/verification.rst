@@ -360,16 +360,15 @@ Coverage
 
 Line and branch coverage of ``rtl/`` is measured in Verilator, because the
 simulator of ``tools/`` counts neither. ``make coverage`` runs the unit tests
-of ``make test`` a second time in Verilator, with assertions on
-(``--assert``), the reference model linked in through DPI-C,
+and the top-level tests of ``make test`` a second time in Verilator, with
+assertions on (``--assert``), the reference model linked in through DPI-C,
 ``--coverage-line`` and ``--coverage-user``. Every testbench is built once and
 each test is picked by its plusarg, as in ``make test``.
 ``dv/coverage/run_verilator.py`` builds and runs the tests, and
 ``dv/coverage/report.py`` merges their coverage files with
 ``verilator_coverage``, keeps the points of ``rtl/`` and prints the figures.
-The target fails when a test fails or when either figure is below 90 %. The
-top-level tests do not run in it yet (see below), so ``COVERAGE_TESTS`` names
-the unit tests only.
+The target fails when a test fails, when either figure is below 90 % or when a
+required cover point is missed (see below).
 
 Verilator 5.052 has two kinds of points, and the report gives one figure for
 each. A point counts once over every instance, parameter set and testbench.
@@ -399,45 +398,72 @@ are not counted, to shorten the build; it keeps the cover points and
 covergroups.
 
 The report prints how many SVA cover points (``cover property``) and covergroup
-bins were hit and missed over all tests. With ``COVERAGE_PLAN=--plan
-doc/verification.rst`` it also requires every point of the table under "Cover
-points", which only a run that includes the top-level tests can reach. Until
-then the table's points are required by the top-level tests of ``make test``
-through their cover lists.
+bins were hit and missed over all tests, and it requires every point of the
+table under "Cover points" (``COVERAGE_PLAN``, which names this document). A
+point is required when its row lists a test, so ``stall_axi_r`` and
+``stall_axi_b``, listed for none, are counted but not required. A name such as
+``level<k>_<mod>`` stands for every point it matches, and each of them must be
+hit. The target fails on a required point that was never hit or is missing
+from the coverage data.
 
-Three measures keep the Verilator build of the top-level testbench short.
-Verilator inlines every task and function at each of its calls, so with every
-test in one build the testbench's initial process became a single C++ function
-of 128 MB. The expectations of ``tb_top_expect_pkg`` are therefore static
-methods of a class, which Verilator compiles once. That brought the function
-down to 33 MB, which still had not compiled after 13 minutes of processor time
-without optimization, so the coverage run builds the top-level testbench once per
-test group (``TEST_GROUP``, set by the ``TB_TOP_TEST`` arms of ``run_test`` in
-``dv/top/tb_top_tests.svh``) instead of once for every test. The largest group
-is ``fuzz`` alone. ``make test`` builds every test in one testbench, as
-``TEST_GROUP`` is -1 by default. The build also passes ``-fno-gate``, because
-Verilator's gate optimization took most of the conversion time, and compiles
-the generated C++ without optimization.
+Building the top-level testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The six long target tests (``slot``, ``slot_cap``, ``ber``, ``ber_t40``,
-``classifier`` and ``intf_symbol``) are meant to stay out of the coverage run
-even once the top-level testbench builds, because each of them alone runs for
-minutes in the simulator.
+Verilator copies a module's task or function into every caller. With the
+tests as tasks of ``tb_top``, the initial process held every test with all its
+helpers and became one C++ function of 33 MB, which did not compile in useful
+time. Every test is a class of its own with a static ``run`` task, and the
+large shared helpers (scoreboard, ``submit``, register accesses, the fuzz
+steps) are static class methods too, because a class method is compiled once
+and called (``dv/top/README.rst``, "Writing a test"). The generated code is
+split into files of about 20,000 statements and functions of about 2,000
+(``--output-split``, ``--output-split-cfuncs``), compiled with ``-O1``
+(``-O0`` for the code that runs once) through ``ccache`` when it is
+installed, as in CI. Every test runs on one testbench build, picked by its
+plusarg, except ``counters_sat``, which needs a second build for its 6-bit
+counters.
+
+``dv/coverage/run_verilator.py`` runs every conversion, C++ compile and test
+under one make jobserver of ``JOBS`` slots, so a run never uses more than
+``JOBS`` processors whatever builds are open, and it prints the conversion
+time, the compile time and the largest generated function of every build.
+
+The target tests (``slot``, ``slot_cap``, ``ber``, ``ber_t40``,
+``classifier`` and ``intf_symbol``) stay out of the coverage run, because each
+of them alone runs for minutes in the simulator. They run in ``make test``.
+
+Figures
+~~~~~~~
 
 ================================ ========== ========== =======================
 Tests                            Line       Branch     Make target
 ================================ ========== ========== =======================
-unit tests                       98.95 %    97.34 %    ``make coverage``
-unit and top-level tests         not yet measured      ``make coverage
-                                                       COVERAGE_TESTS=...``
+unit and top-level tests         99.19 %    97.56 %    ``make coverage``
 ================================ ========== ========== =======================
 
-The unit tests' run took 5 minutes 31 seconds on 8 cores of a machine shared
-with other jobs (``JOBS=8``). It missed 9 line points and 32 branch points,
-which ``build/coverage/missed.txt`` lists after a run; none of them has been
-examined for a directed test yet.
+The run missed 7 of 864 line points and 30 of 1,228 branch points (5 and 4
+more are excluded), which ``build/coverage/missed.txt`` lists after a run. None of them has been examined for a directed test yet. Every
+required cover point of the plan was hit, and ``stall_axi_r`` and
+``stall_axi_b`` were not.
 
-The top-level tests have not yet run to the end in Verilator: the builds per
-test group were started once on a loaded machine and stopped before the first
-one had finished, so whether ``reset_traffic`` passes in Verilator is not
-known, and neither are the figures of the whole run or its time.
+We measured the run on a machine shared with other jobs (a load of 10 to 20
+on 8 cores), with ``JOBS=3``, so its times are long against CI, which has the
+8 cores to itself. The whole target took 17 minutes (1,046 s), with the unit
+testbenches' C++ taken from the compiler cache of an earlier run. The
+top-level testbench converts in about a minute (64 s) and gives 439 C++ files
+of 104 MB in all, most of it the 16 engines, because Verilator writes the
+clocked code of every instance out. Its C++ took 831 s, and 933 s for the
+build with 6-bit counters. The largest generated function is 1.30 MB (the
+clocked blocks of ``tb_top``), where the suite as tasks had given one of
+33 MB, and with only the tests in classes the register meeting test alone
+still gave one of 10.5 MB. The unit testbenches' largest functions are up to
+6.25 MB (``tb_llr``), and without the cache their C++ took up to 13 minutes
+(``tb_classifier``, 790 s) under a load of 45. The top-level tests run in 1
+to 5 seconds each in Verilator, except ``counters`` (11 s), ``sink_stall``
+(29 s), ``fuzz_quick`` (43 s) and ``reg_meet`` (58 s).
+
+In the read-write case of ``reg_meet`` the register read returns on the
+clock edge that the port monitor records it on. The two run in either order,
+and Verilator runs the test first, so the test waits for the monitor's record
+before it reads the trace. Its results in the simulator are the same with and
+without the wait.

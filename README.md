@@ -99,7 +99,7 @@ The test command is `make lint elab test coverage formal mutants`, which
 | `make lint` | Verilator `-Wall` and slang on `rtl/dsd.f` |
 | `make elab` | the synthesis tool's lint on the whole design: no latch, loop, undriven or multiply driven net |
 | `make test` | the model's self-test, unit and top-level testbenches in the simulator, with the cover points of each top-level test |
-| `make coverage` | the unit tests again in Verilator, with line and branch coverage of `rtl/` |
+| `make coverage` | the unit and top-level tests again in Verilator, with line and branch coverage of `rtl/` and the test plan's cover points |
 | `make formal` | SymbiYosys proofs of `dv/formal` |
 | `make mutants` | the one-line faults of `dv/mutants/mutants.tsv` against their unit tests, and the eqy jobs of `dv/mutants/eqy` for survivors |
 | `make fuzz` | 2,000 fuzzed jobs checked against the model (outside CI; `fuzz_quick`, 150 jobs, runs in `make test`) |
@@ -177,7 +177,7 @@ hold.
 | QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
 | node visits per busy engine cycle, random load / cap-60 load | 1 | 0.953 / 0.963 | `make test` (`engine`) |
 | issue slots beyond the visits of any RE | at most 2 | 2 | `make test` (`engine`) |
-| line and branch coverage of `rtl/`, unit tests | 90 % each | 98.95 % of lines, 97.30 % of branches (5 and 4 points excluded) | `make coverage` |
+| line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 99.19 % of lines, 97.56 % of branches (5 and 4 points excluded), every required cover point of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 36 rows (30 drawn across the units, one of them replaced when its line was gone, 3 for the health counters and 3 for the classifier): 31 killed, M06, M08 and M28 proved equivalent with eqy, M20 and M30 waived | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 89,684 cells, +4.1 ps, +18.2 ps | `make synth-engine` |
@@ -188,7 +188,8 @@ hold.
 
 A whole CI run (`.ci/run` in a fresh clone with an empty HOME, which installs
 what it needs and runs `make lint elab test coverage formal mutants`) took 26
-minutes (1,531 s) on 8 cores.
+minutes (1,531 s) on 8 cores before the top-level tests joined `make
+coverage`. It has not been timed since (see Known issues).
 
 ## Known issues
 
@@ -209,13 +210,14 @@ minutes (1,531 s) on 8 cores.
 - Hold before hold repair is −11.5 ps in `make synth`, from the LLR unit into
   the reorder buffer's macro. The unit layouts repair hold and meet it at both
   corners.
-- The top-level testbench does not build in Verilator in useful time: the
-  testbench's initial process becomes one C++ function of 33 MB even after the
-  expectations moved into a class, and the per-group builds did not finish on
-  a loaded machine. So `make coverage` measures the unit tests only, whether
-  `reset_traffic` passes in Verilator is not known, and the test plan's cover
-  points are required by the top-level tests in the simulator (their cover
-  lists), not by `make coverage`.
+- `make coverage` builds the top-level testbench twice in Verilator (the
+  second for the 6-bit counters of `counters_sat`), each 439 C++ files of
+  104 MB. On a machine shared with other jobs, with `JOBS=3` and the unit
+  testbenches from the compiler cache, the target took 17 minutes (1,046 s),
+  most of it in the C++ compiler. A whole CI run, which starts with an empty
+  cache, has not been timed with it on 8 free cores, so whether CI stays near
+  half an hour is not known. The target tests stay out of the coverage run
+  and run in `make test` only (`doc/verification.rst`, "Coverage").
 - Two cover points of the test plan are never hit: the block never holds
   RREADY or BREADY of its AXI4 master low outside reset, which is legal, and
   the memory model resets with the block, so the stall cannot be forced. The

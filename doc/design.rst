@@ -326,7 +326,10 @@ The next task is taken in this order of priority:
 The tags in flight lie in the 128 tags before the next one to be allocated, so
 the oldest released RE is the first one found searching upwards, with wrap,
 from one past the newest tag written to the RE store. The search runs on the
-released set's flops one cycle ahead of the store read.
+released set's flops one cycle ahead of the store read. It finds the first
+group of eight tags with a released RE and then the first RE in that group,
+because a plain scan over all 128 tags left almost no slack in the whole
+design's synthesis.
 
 The order among ready REs changes no result, because every run depends only
 on its own RE and its group's decision. The dispatcher computes each task's

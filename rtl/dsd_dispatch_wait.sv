@@ -51,34 +51,48 @@ module dsd_dispatch_wait
   logic [ROB_DEPTH-1:0] hold_set;
   logic pick_load;
   logic pick_found;
+  logic [ROB_DEPTH-1:0] pick_upper;
+  logic [ROB_DEPTH-1:0] pick_one_hot;
   logic [TAG_W-1:0] pick_index;
   logic [ROB_DEPTH-1:0] pick_clear;
 
-  // First set bit of request, searched from the first bit of start upwards
-  // and then from bit 0
-  function automatic logic [TAG_W:0] first_from(input logic [ROB_DEPTH-1:0] request,
-                                                input logic [ROB_DEPTH-1:0] start);
-    logic [ROB_DEPTH-1:0] upper;
-    logic found;
+  // Lowest set bit as a one-hot, found per group of bits and then over the
+  // groups, so the search stays two levels deep instead of one chain of 128.
+  localparam int GROUP = (ROB_DEPTH >= 8) ? 8 : ROB_DEPTH;
+  localparam int GROUPS = ROB_DEPTH / GROUP;
+
+  function automatic logic [ROB_DEPTH-1:0] lowest_one(input logic [ROB_DEPTH-1:0] bits);
+    logic [GROUPS-1:0] group_any;
+    logic [GROUPS-1:0] group_first;
+    logic [ROB_DEPTH-1:0] first;
+    logic seen;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any[g] = |bits[g*GROUP+:GROUP];
+    end
+    seen = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_first[g] = group_any[g] & !seen;
+      seen = seen | group_any[g];
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      seen = 1'b0;
+      for (int b = 0; b < GROUP; b++) begin
+        first[g*GROUP+b] = bits[g*GROUP+b] & !seen & group_first[g];
+        seen = seen | bits[g*GROUP+b];
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] encode(input logic [ROB_DEPTH-1:0] one_hot);
     logic [TAG_W-1:0] index;
-    upper = request & start;
-    found = 1'b0;
     index = '0;
-    for (int i = ROB_DEPTH - 1; i >= 0; i--) begin
-      if (upper[i]) begin
-        found = 1'b1;
-        index = TAG_W'(i);
+    for (int t = 0; t < ROB_DEPTH; t++) begin
+      if (one_hot[t]) begin
+        index = index | TAG_W'(t);
       end
     end
-    if (!found) begin
-      for (int i = ROB_DEPTH - 1; i >= 0; i--) begin
-        if (request[i]) begin
-          found = 1'b1;
-          index = TAG_W'(i);
-        end
-      end
-    end
-    return {found, index};
+    return index;
   endfunction
 
   assign decision_take = cls_disp_decision_valid && !jp_flush;
@@ -136,14 +150,14 @@ module dsd_dispatch_wait
     end
   end
 
-  // Released RE picked ahead
-  assign {pick_found, pick_index} = first_from(released_q, younger_q);
+  // Released RE picked ahead: the first one from the start of the search
+  // upwards, else the first one from bit 0
+  assign pick_upper = released_q & younger_q;
+  assign pick_one_hot = (pick_upper != '0) ? lowest_one(pick_upper) : lowest_one(released_q);
+  assign pick_found = released_q != '0;
+  assign pick_index = encode(pick_one_hot);
   assign pick_load = pick_found && (!release_valid_q || release_take);
-
-  always_comb begin
-    pick_clear = '0;
-    pick_clear[pick_index] = pick_load;
-  end
+  assign pick_clear = pick_one_hot & {ROB_DEPTH{pick_load}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -27,6 +27,9 @@ SYNTH_MACRO_LIBS ?= $(addprefix $(ASAP7_LIB)/, \
 SYNTH_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DEFINES ?= DSD_ASAP7_MACROS
 SYNTH_PARAMS ?=
+# Registers whose paths among themselves setup_apart.txt leaves out
+SYNTH_APART ?=
+
 SYNTH_UNITS ?= dsd_regs dsd_job_proc dsd_input_buf dsd_qr dsd_rotate dsd_dispatch \
   dsd_engine dsd_llr dsd_classifier dsd_rob dsd_packer dsd_health
 
@@ -40,6 +43,7 @@ define synth_run
 	@SYNTH_LIBS="$(SYNTH_SLOW_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	  SYNTH_DONT_USE="$(SYNTH_DONT_USE)" SYNTH_DEFINES="$(SYNTH_DEFINES)" \
 	  SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_STAGES="$(SYNTH_STAGES)" \
+	  SYNTH_APART="$(SYNTH_APART)" \
 	  $(SYNTH) tools/synth.tcl $(1) $(4) $(3) $(2) > $(4)/synth.log 2>&1 \
 	  || { grep -E "ERROR|Error" $(4)/synth.log | head -20; exit 1; }
 	@grep -E "\[FLOW-04[02]\]" $(4)/synth.log | sed 's/^Note: /estimate        /' >> $(4)/summary.txt || true
@@ -61,5 +65,7 @@ synth-units:
 	  $(MAKE) --no-print-directory -f tools/synth.mk synth-unit UNIT=$$unit || status=1; \
 	done; exit $$status
 
+# The whole design's paths outside the engines go to setup_apart.txt
+synth: SYNTH_APART = g_engine*
 synth:
 	$(call synth_run,dsd_top,$(RTL_LIST),syn/dsd_top.sdc,$(SYNTH_BUILD)/dsd_top)

@@ -79,6 +79,48 @@ file mkdir $out
 report_results > $out/results.txt
 report_checks -path_count 20 > $out/setup.txt
 report_checks -path_count 20 -from [all_registers -clock_pins] -to [all_registers -data_pins] > $out/setup_internal.txt
+
+# Paths that start or end outside the registers that SYNTH_APART names (a glob,
+# such as the engines of the whole design), which the 20 worst paths can hide.
+# Paths from one of those registers to another are left out, also between two
+# copies of a module.
+set apart [setting SYNTH_APART]
+if {$apart ne ""} {
+  set inside_ends {}
+  set outside_ends [all_outputs]
+  set outside_starts [all_inputs -no_clocks]
+  foreach pin [all_registers -data_pins] {
+    if {[string match $apart [get_full_name $pin]]} {
+      lappend inside_ends $pin
+    } else {
+      lappend outside_ends $pin
+    }
+  }
+  foreach pin [all_registers -clock_pins] {
+    if {![string match $apart [get_full_name $pin]]} {
+      lappend outside_starts $pin
+    }
+  }
+  foreach cell [get_cells -quiet -filter "is_macro == true"] {
+    foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+      if {[get_property $pin is_register_clock]} {
+        lappend outside_starts $pin
+      } else {
+        lappend outside_ends $pin
+      }
+    }
+  }
+  set channel [open $out/setup_apart.txt w]
+  puts $channel "Paths that end outside $apart"
+  close $channel
+  report_checks -path_count 20 -to $outside_ends >> $out/setup_apart.txt
+  set channel [open $out/setup_apart.txt a]
+  puts $channel "\nPaths that start outside $apart and end inside"
+  close $channel
+  if {[llength $inside_ends]} {
+    report_checks -path_count 20 -from $outside_starts -to $inside_ends >> $out/setup_apart.txt
+  }
+}
 report_cell_usage > $out/cells.txt
 report_memories > $out/memories.txt
 write_netlist $out/$top.v
@@ -125,6 +167,24 @@ if {[string is double -strict $internal_slack]} {
   set internal_slack [format %.1f $internal_slack]
 }
 puts $channel "reg to reg      $internal_slack ps, $internal_start -> $internal_end"
+if {$apart ne ""} {
+  set worst none
+  set worst_start none
+  set worst_end none
+  set text [slurp $out/setup_apart.txt]
+  foreach {match end slack start} [regexp -all -inline -line \
+      {^Endpoint ([^,\s]+), slack (\S+)\nStartpoint ([^,\s]+)} $text] {
+    if {$worst eq "none" || $slack < $worst} {
+      set worst $slack
+      set worst_start $start
+      set worst_end $end
+    }
+  }
+  if {[string is double -strict $worst]} {
+    set worst [format %.1f $worst]
+  }
+  puts $channel "outside $apart $worst ps, $worst_start -> $worst_end"
+}
 set kinds {}
 dict for {name count} $macros {
   lappend kinds "$count x $name"

@@ -201,7 +201,11 @@ module dsd_packer
   assign packet_end = beat_last | end_silent;
   assign pop_count = pop_full ? BEAT_COUNT : (pop_tail ? queue_count_q : '0);
   assign base = queue_count_q - pop_count;
-  assign push = s1_valid & ~s1_close & ~end_pending_q & ((base + chunk_len) <= QUEUE_COUNT);
+  // A push never meets a tail pop, and a full beat leaving always makes room
+  // for a chunk, so the room test reads the count before the pop. This keeps
+  // the subtraction for base off the path to pack_rob_ready.
+  assign push = s1_valid & ~s1_close & ~end_pending_q &
+                (pop_full | ((queue_count_q + chunk_len) <= QUEUE_COUNT));
   assign close_take = s1_valid & s1_close & ~end_pending_q;
 
   always_comb begin

@@ -176,8 +176,24 @@ module dsd_packer
   // Next chunk of the held RE
   assign chunk_bytes = s1_second ? s1_bytes[RE_W-1:AXIS_W] : s1_bytes[AXIS_W-1:0];
   assign remaining   = s1_second ? s1_count - BEAT_COUNT : s1_count;
-  assign chunk_final = (remaining <= BEAT_COUNT);
   assign chunk_len   = chunk_final ? remaining : BEAT_COUNT;
+
+  // End and room of both chunks, picked by s1_second only at the end, because
+  // s1_second also selects the chunk's bytes and arrives late on its own load
+  logic [COUNT_W-1:0] second_count;
+  logic final_first;
+  logic final_second;
+  logic fits_first;
+  logic fits_second;
+  logic chunk_fits;
+
+  assign second_count = s1_count - BEAT_COUNT;
+  assign final_first  = (s1_count <= BEAT_COUNT);
+  assign final_second = (second_count <= BEAT_COUNT);
+  assign fits_first   = (queue_count_q + (final_first ? s1_count : BEAT_COUNT)) <= QUEUE_COUNT;
+  assign fits_second  = (queue_count_q + (final_second ? second_count : BEAT_COUNT)) <= QUEUE_COUNT;
+  assign chunk_final  = s1_second ? final_second : final_first;
+  assign chunk_fits   = s1_second ? fits_second : fits_first;
 
   always_comb begin
     for (int index = 0; index < AXIS_BYTES; index++) begin
@@ -204,8 +220,7 @@ module dsd_packer
   // A push never meets a tail pop, and a full beat leaving always makes room
   // for a chunk, so the room test reads the count before the pop. This keeps
   // the subtraction for base off the path to pack_rob_ready.
-  assign push = s1_valid & ~s1_close & ~end_pending_q &
-                (pop_full | ((queue_count_q + chunk_len) <= QUEUE_COUNT));
+  assign push = s1_valid & ~s1_close & ~end_pending_q & (pop_full | chunk_fits);
   assign close_take = s1_valid & s1_close & ~end_pending_q;
 
   always_comb begin

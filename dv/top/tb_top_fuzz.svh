@@ -780,7 +780,8 @@ class fuzz_steps;
     job.encode();
     foreach (run.desc[w]) run.desc[w] = job.desc_words[w];
     if (reserved_bits) begin
-      run.desc[0][31:16] = 16'(rng.next32());
+      // bit 16 is APRI, kept clear in the plain jobs of the fuzz test
+      run.desc[0][31:17] = 15'(rng.next32());
       run.desc[1] |= rng.next32() & 32'h0000_EC88;
       run.desc[2][31:26] = 6'(rng.next32());
       run.desc[5][31:9]  = 23'(rng.next32());

@@ -36,6 +36,10 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
 - Channel and received-sample intake on two 128-bit AXI4-Stream slaves, with
   start bits, job sequence numbers on both streams, short, long, stale and
   misframed packets, and an input time-out that ignores the block's own stalls.
+  A packet is taken only for the running job or held for the next one (SEQ or
+  SEQ + 1), and any other number is dropped and counted, so no left-over packet
+  of any age can hold later jobs. After a failed status write the block lets go
+  of the input it holds, so the host sends the jobs from RING_HEAD on again.
   A 32-beat channel FIFO lets the channel stream lead the samples by two PRBs
   (the exact bound is in `doc/interface.rst`), and the samples may lead by the
   256-entry y FIFO.
@@ -73,7 +77,8 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
 - Health counters (`dsd_health`): cap hits, prunes, counter paths below the
   stage-1 metric, LLR saturations, ill-conditioned groups, zero-noise and
   saturated PRBs, erasures, detected REs, node visits, jobs by status code,
-  votes, re-runs, resumes and dropped interferer levels, 32-bit saturating.
+  votes, re-runs, resumes, dropped interferer levels and stale packets, 32-bit
+  saturating.
 
 ## Documents
 
@@ -119,7 +124,7 @@ requirements let a layout take whole, so `make pnr` lays out the design unit by
 unit from one `syn/pnr/config.mk` and one `syn/pnr/dsd_pnr.sdc`. Units under
 40,000 cells are laid out whole. The QR unit is laid out as its frames
 (`dsd_qr_scale`, `dsd_qr_gram`, and `dsd_qr_solve` and `dsd_qr_update` at each
-level). The rotation (52,182 cells) and the engine (about 90,000 cells) are
+level). The rotation (52,182 cells) and the engine (about 95,000 cells) are
 laid out whole although they are past that limit. The rotation has no parts
 and no size parameter, and the engine's sub-modules hold no registers and pass
 whole context records (tens of thousands of ports each), so a layout of one of
@@ -151,7 +156,7 @@ dsd_rotate"`.
 | `dsd_qr_update`, level 2 | 52,686 | +377.1 / +47.6 | +1261.0 / +23.2 |
 | `dsd_qr_update`, level 3 | 44,693 | +447.5 / +36.1 | +1323.8 / +20.5 |
 | `dsd_rotate` (whole) | 64,491 | +502.6 / +49.4 | +933.0 / +12.2 |
-| `dsd_engine` (whole) | 100,523 | +555.2 / +38.3 | +859.6 / +11.1 |
+| `dsd_engine` (whole) | 106,192 | +601.4 / +32.2 | +871.9 / +10.4 |
 
 Every layout routes every net with no router DRC violation, and the
 equivalence checker proves each routed netlist equal to its RTL (`make
@@ -176,11 +181,11 @@ hold.
 | fuzzed jobs checked against the model (seed 1; 2,092 drawn, 869 of them interference jobs, 717 of those checked; 203 abandoned by resets before they sent a beat; 402 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
 | node visits per busy engine cycle, random load / cap-60 load | 1 | 0.953 / 0.963 | `make test` (`engine`) |
-| issue slots beyond the visits of any RE | at most 2 | 2 | `make test` (`engine`) |
+| issue slots beyond the visits of any RE, not counting the passes that prepare an extended level (plain, decided, extended, re-run and resumed runs) | at most 2 | 2 (1 for extended runs) | `make test` (`engine`) |
 | line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 99.19 % of lines, 97.56 % of branches (5 and 4 points excluded), every required cover point of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 36 rows (30 drawn across the units, one of them replaced when its line was gone, 3 for the health counters and 3 for the classifier): 31 killed, M06, M08 and M28 proved equivalent with eqy, M20 and M30 waived | `make mutants` |
-| one engine: cells, setup slack at 3.125 ns, hold slack | met | 89,684 cells, +4.1 ps, +18.2 ps | `make synth-engine` |
+| one engine: cells, setup slack at 3.125 ns, hold slack | met | 95,123 cells, −35.5 ps (missed), +18.2 ps | `make synth-engine` |
 | QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,753,111 cells, −176.2 ps (missed), −11.5 ps before hold repair | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (51 s) | `make gls` |
@@ -194,22 +199,49 @@ coverage`. It has not been timed since (see Known issues).
 ## Known issues
 
 - Setup timing of the whole design is not closed before layout. `make synth`
-  (16 engines) gives −176.2 ps (total −7.2 ns) at the slow corner, on engine
-  paths from stage 3 into stage 0, while one engine alone (`make
-  synth-engine`) meets by +4.1 ps. Synthesis builds to its own estimate of the
-  layout, by which the whole design meets with 116 ps to spare, and trades
-  spare time for area, so the same path moves by about 150 ps between runs of
-  small RTL changes. The engine laid out whole meets setup by +555.2 ps at the
-  slow corner, so the figure before layout is pessimistic, but the whole
-  design has not been laid out. Two rounds of repair were made: the engine's
-  pipeline was reworked for the second metric lane and for one multiply and
-  one add per stage, and the QR unit's multiplier operands are registered
-  (+267.9 ps alone, `make synth-unit UNIT=dsd_qr`). With the engine's first
-  arrangement of stage 0 (two products summed in one tree), the whole design
-  measured −165.8 ps.
-- Hold before hold repair is −11.5 ps in `make synth`, from the LLR unit into
-  the reorder buffer's macro. The unit layouts repair hold and meet it at both
-  corners.
+  (16 engines) gives −265.6 ps (total −18.6 ns) at the slow corner, from stage
+  1 into stage 2 inside one engine, and one engine alone (`make
+  synth-engine`) gives −35.5 ps. The engine's node loop
+  was restructured so that no decision work waits for the slot's metric:
+  stage 0 copies the issuing enumerator and the heads of every level, the
+  climb's head is picked in stage 2 and written back as its head fields, the
+  sibling's five candidates are selected in stage 1, the product lane is marked
+  by a flop of its own, and (D·w) >> 7 is formed as two products summed. Over
+  three such attempts the whole design measured −123.1 ps at best and
+  −133.3 ps on the engine's final text (−176.2 ps before), and the worst path
+  moved between the stages instead of going away. The final tree, with the
+  other units' changes, measures −265.6 ps. Synthesis builds to its own
+  estimate of the layout, by which every run meets (9 to 108 ps to spare for
+  the whole design), and trades the spare time for area, so the same engine
+  text moves by up to 190 ps between runs. The engine laid
+  out whole meets setup by +601.4 ps at the slow corner, so the figure before
+  layout is pessimistic, but the whole design has not been laid out. Every
+  path that starts or ends outside the engines meets by more than +250 ps in
+  `make synth` except the rotation's first multiply stage and the QR unit
+  (from +3.5 to +105 ps over runs), which meet alone (`make synth-unit`).
+- Hold before hold repair is −11.5 ps in `make synth`, from the LLR unit's
+  output register into the write data of the reorder buffer's macro. The path
+  crosses two units, so no unit layout holds it, and the whole design has not
+  been laid out, so its repair has not been seen.
+- Iterative detection with a-priori LLRs is specified (interface chapter,
+  "A-priori stream" and "Iterative jobs"; design and detection chapters,
+  "Iterative detection"; review rows R6-1 to R6-6) and the reference model
+  runs it bit for bit, from the a-priori stream to the extrinsic bytes, but
+  the RTL does not have it yet. `dsd_top` has no `s_axis_apri` port, a
+  descriptor with APRI = 1 runs as a plain job without the APRI_SCALE check,
+  and ITERATIVE_RES, APRI_DROPPED_PACKETS and APRI_CLAMPED_BYTES read zero. The
+  types of `dsd_pkg` for it are defined and unused, and none of the feature's
+  top-level tests, cover points or mutants exists yet.
+- On the model, iterative detection at the defaults loses extrinsic
+  information as the a-priori information grows (BER test's channels at the
+  BER SNR: I_E 0.951, 0.944 and 0.907 at I_A 0.2, 0.5 and 0.8, against 0.976,
+  0.986 and 0.992 for floating-point exhaustive max-log MAP with the same
+  clip, by `dv/gen/apri_float.py`, outside make). With T1 = 255 it matches
+  floating point. When stage 1 stops at its cap and a counter path beats its
+  metric, the rule L_D = max(minimum − d, 0) leaves L_D at 0 and the extrinsic
+  byte at −L_A, a confident byte against the prior. Priors also raise the
+  stage-1 cap hits (1,685 against 914 at I_A = 0.2), because the child order
+  stays the distance order.
 - `make coverage` builds the top-level testbench twice in Verilator (the
   second for the 6-bit counters of `counters_sat`), each 439 C++ files of
   104 MB. On a machine shared with other jobs, with `JOBS=3` and the unit
@@ -271,6 +303,10 @@ coverage`. It has not been timed since (see Known issues).
   this, and the fuzz test found it in its first run under the rule. The fuzz
   test no longer draws the combination, and no test checks how the block
   recovers from it.
+- The fuzz test's host writes CTRL.ENABLE = 1 at once after a failed descriptor
+  fetch. If a status write then fails before the job table is empty, the
+  block discards the held beats but drops no later beat, which the host does
+  not follow. The case has not been seen in `make fuzz`.
 - `target_slot_cap` cannot put every RE at the cap: the search ends early for
   some REs even at low SNR (37,907 of 38,038 detected REs at the cap, mean
   59.98 of 60 visits).

@@ -323,6 +323,10 @@ int park_bits();
 int cls_intake_bits();
 int cls_decision_bits();
 int rerun_bits();
+int apri_t_bits();
+int apri_rec_bits();
+int apri_scaled_bits();
+int apri_cfg_bits();
 Task unpack_task(const uint32_t* bits);
 void pack_task(const Task& task, uint32_t* bits);
 Result unpack_result(const uint32_t* bits);
@@ -345,8 +349,31 @@ void pack_cls_decision(const ClsDecision& decision, uint32_t* bits);
 Rerun unpack_rerun(const uint32_t* bits);
 void pack_rerun(const Rerun& rerun, uint32_t* bits);
 
+// A-priori records of iterative jobs. An apri_t lane is a signed value from
+// -127 to 127 (sign and magnitude in the package); apri_scaled_t lanes are the
+// metric values of Task::apri_llr.
+struct ApriRec {
+  int slot = 0;
+  bool missing = false;
+  int llr[kMaxLayers][kBitsMax] = {};
+};
+void pack_apri_t(const int llr[kMaxLayers][kBitsMax], uint32_t* bits);
+void unpack_apri_t(const uint32_t* bits, int llr[kMaxLayers][kBitsMax]);
+ApriRec unpack_apri_rec(const uint32_t* bits);
+void pack_apri_rec(const ApriRec& rec, uint32_t* bits);
+void pack_apri_scaled(const int llr[kMaxLayers][kBitsMax], uint32_t* bits);
+void unpack_apri_scaled(const uint32_t* bits, int llr[kMaxLayers][kBitsMax]);
+// Fields that the design chapter appends to task_t and result_t, as separate vectors:
+// the task's iterative bit and apri_scaled_t, and the result's Δ of 17 bits per lane
+// and missing flag per lane (lane 8k + q)
+void pack_delta_wide(const Result& result, uint32_t* bits);
+uint32_t missing_flags(const Result& result);
+
 // Descriptor decode and field checks
 JobCfg decode_descriptor(const uint32_t desc[16], bool interference = false);
+
+// LLRs per RE of a job's LLR and a-priori packets: the bits of layers 0 to NS-1
+int llrs_per_re(const JobCfg& cfg);
 
 // Job level: descriptors and input beats in, LLR packets and status records out
 struct StreamBeat {
@@ -363,7 +390,7 @@ struct OutBeat {
 };
 
 // Health counters, one 32-bit word each from offset 0x100
-constexpr int kHealthWords = 32;
+constexpr int kHealthWords = 64;
 constexpr int kHealthReWords = 12;  // the counters that REs, groups and PRB headers move
 enum HealthCounter {
   kHealthS1CapHits = 0,
@@ -382,7 +409,10 @@ enum HealthCounter {
   kHealthVotes = 19,
   kHealthReruns = 27,
   kHealthResumes = 28,
-  kHealthDroppedLevels = 29
+  kHealthDroppedLevels = 29,
+  kHealthIterativeRes = 31,
+  kHealthApriDroppedPackets = 32,
+  kHealthApriClampedBytes = 33
 };
 
 // What one RE adds, with its group and PRB header on the first RE of each;
@@ -423,6 +453,15 @@ struct JobResult {
   uint32_t status[4] = {};
   std::vector<HealthRe> health;  // one per RE in RE order
   std::vector<ClsGroupResult> groups;  // interference jobs only, in stream order
+  // Iterative jobs and the a-priori stream
+  bool iterative = false;
+  bool aborted = false;
+  int apri_llrs_per_re = 0;
+  int apri_dropped_low = 0;  // packets dropped as stale or as belonging to no job
+  int apri_dropped_high = 0;
+  std::vector<int> apri_clamped;    // bytes of -128 per kept beat
+  std::vector<ApriRec> apri_records;  // per RE in layer order, as the rotation takes them
+  std::vector<ApriRec> apri_levels;   // per RE in level order, as the RE store holds them
 };
 
 // One RE as the health counters see it, filled in by the job-level model
@@ -462,10 +501,16 @@ class JobModel {
   bool insert_desc(int index, const uint32_t desc[16]);
   void push_chan(const uint32_t data[4], bool last, uint32_t user);
   void push_rx(const uint32_t data[4], bool last, uint32_t user);
+  // TKEEP is not checked by the block, so it is not taken
+  void push_apri(const uint32_t data[4], bool last, uint32_t user);
   void input_timeout(int job);
+  // CTRL.ABORT while job takes input: every job from it on is aborted, and on the
+  // a-priori stream only a packet that has started is drained
+  void abort_input(int job);
   int run();
   int jobs() const { return int(jobs_.size()); }
   const JobResult& result(int job) const { return jobs_.at(size_t(job)).result; }
+  int apri_scale(int job) const { return jobs_.at(size_t(job)).cfg.apri_scale; }
 
  private:
   struct Job {
@@ -475,11 +520,17 @@ class JobModel {
     bool timed_out = false;
     size_t timeout_chan = 0;
     size_t timeout_rx = 0;
+    size_t timeout_apri = 0;
+    bool aborted = false;
+    bool abort_here = false;  // the abort came while this job took input
+    size_t abort_apri = 0;
     JobResult result;
   };
   struct Parse;
+  struct ApriParse;
   bool parse_stream(const Job& job, bool is_chan, size_t start, Parse& out) const;
-  void finish_job(Job& job, const Parse& chan, const Parse& rx);
+  bool parse_apri(const Job& job, size_t start, ApriParse& out) const;
+  void finish_job(Job& job, const Parse& chan, const Parse& rx, const ApriParse& apri);
 
   int ill_cond_ = 0x10;
   int input_timeout_ = 0x10000;
@@ -487,8 +538,10 @@ class JobModel {
   std::vector<Job> jobs_;
   std::vector<StreamBeat> chan_;
   std::vector<StreamBeat> rx_;
+  std::vector<StreamBeat> apri_;
   size_t chan_pos_ = 0;
   size_t rx_pos_ = 0;
+  size_t apri_pos_ = 0;
   int completed_ = 0;
 };
 

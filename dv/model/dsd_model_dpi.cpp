@@ -1,4 +1,5 @@
 // DPI-C entry points of the reference model
+#include <algorithm>
 #include <cstring>
 #include <vector>
 
@@ -46,6 +47,10 @@ int dsd_model_record_bits(int record) {
     case 8: return dsd::cls_intake_bits();
     case 9: return dsd::cls_decision_bits();
     case 10: return dsd::rerun_bits();
+    case 11: return dsd::apri_rec_bits();
+    case 12: return dsd::apri_t_bits();
+    case 13: return dsd::apri_scaled_bits();
+    case 14: return dsd::apri_cfg_bits();
     default: return -1;
   }
 }
@@ -70,6 +75,57 @@ int dsd_model_engine_run(const svBitVecVal* task_in, svBitVecVal* result, svBitV
   }
   dsd::pack_result(out.result, result);
   return 0;
+}
+
+// Iterative jobs: task_t with the appended apri_scaled_t and iterative bit given apart.
+// The result's appended fields come apart too: apri_scaled_t as the task's, Δ of 17 bits
+// in delta_wide (lane 8k + q) and the missing flags; result_t's own delta holds Δ up to 65,535.
+void dsd_model_engine_apri(const svBitVecVal* task_in, const svBitVecVal* apri_in, svBit iterative,
+                           svBitVecVal* result, svBitVecVal* apri_out, svBitVecVal* delta_wide,
+                           svBitVecVal* missing) {
+  std::vector<uint32_t> in = input_copy(task_in, dsd::task_bits());
+  std::vector<uint32_t> lanes = input_copy(apri_in, dsd::apri_scaled_bits());
+  dsd::Task task = dsd::unpack_task(in.data());
+  task.apri = iterative != 0;
+  dsd::unpack_apri_scaled(lanes.data(), task.apri_llr);
+  dsd::Result res = dsd::engine(task);
+  clear_output(result, dsd::result_bits());
+  clear_output(apri_out, dsd::apri_scaled_bits());
+  clear_output(delta_wide, 17 * dsd::kMaxLayers * dsd::kBitsMax);
+  dsd::pack_delta_wide(res, delta_wide);
+  missing[0] = dsd::missing_flags(res);
+  dsd::pack_apri_scaled(task.apri_llr, apri_out);
+  dsd::Result narrow = res;
+  for (int k = 0; k < dsd::kMaxLayers; k++)
+    for (int q = 0; q < dsd::kBitsMax; q++) narrow.delta[k][q] = std::min(narrow.delta[k][q], 0xFFFF);
+  dsd::pack_result(narrow, result);
+}
+
+// LLR bytes of an iterative result from its appended fields; Lmax is the job's
+void dsd_model_llr_apri(const svBitVecVal* result, const svBitVecVal* apri_in, svBit iterative,
+                        const svBitVecVal* delta_wide, const svBitVecVal* missing, const svBitVecVal* lmax,
+                        const svBitVecVal* llr_scale, svBitVecVal* llr_out) {
+  std::vector<uint32_t> in = input_copy(result, dsd::result_bits());
+  std::vector<uint32_t> lanes = input_copy(apri_in, dsd::apri_scaled_bits());
+  std::vector<uint32_t> wide = input_copy(delta_wide, 17 * dsd::kMaxLayers * dsd::kBitsMax);
+  dsd::Result res = dsd::unpack_result(in.data());
+  res.apri = iterative != 0;
+  res.lmax = int(lmax[0] & 0xFFFFu);
+  dsd::unpack_apri_scaled(lanes.data(), res.apri_llr);
+  for (int k = 0; k < dsd::kMaxLayers; k++) {
+    for (int q = 0; q < dsd::kBitsMax; q++) {
+      int lane = 8 * k + q;
+      if (res.apri) {
+        int value = 0;
+        for (int b = 0; b < 17; b++) value |= int((wide[size_t((17 * lane + b) / 32)] >> ((17 * lane + b) % 32)) & 1u) << b;
+        res.delta[k][q] = value;
+      }
+      res.missing[k][q] = res.apri && ((missing[0] >> lane) & 1u);
+    }
+  }
+  dsd::LlrOut out = dsd::llr(res, int(llr_scale[0] & 0xFFu));
+  clear_output(llr_out, dsd::llr_out_bits());
+  dsd::pack_llr_out(out, llr_out);
 }
 
 // Decision of one interferer: votes[m] is V(m) in bits [7m+6:7m]
@@ -151,7 +207,14 @@ void dsd_model_push_rx(const svBitVecVal* data, svBit last, const svBitVecVal* u
   job_model().push_rx(words, last != 0, user[0] & 0x1FFFFu);
 }
 
+void dsd_model_push_apri(const svBitVecVal* data, svBit last, const svBitVecVal* user) {
+  uint32_t words[4] = {data[0], data[1], data[2], data[3]};
+  job_model().push_apri(words, last != 0, user[0] & 0x1FFFFu);
+}
+
 void dsd_model_input_timeout(int job) { job_model().input_timeout(job); }
+
+void dsd_model_abort_input(int job) { job_model().abort_input(job); }
 
 int dsd_model_run() { return job_model().run(); }
 
@@ -230,6 +293,26 @@ int dsd_model_health(int job, int res_count, int counter, int64_t* low, int64_t*
   dsd::health_of_job(res, res_count, sum_low, sum_high);
   *low = int64_t(sum_low[counter]);
   *high = int64_t(sum_high[counter]);
+  return 1;
+}
+
+// A-priori record of one RE of a completed iterative job: 1 with apri_rec_t (layer order,
+// as the rotation takes it), apri_t (level order, as the RE store holds it) and apri_scaled_t
+// (level order, as the task carries it), 0 when there is no such RE
+int dsd_model_apri_record(int job, int re, svBitVecVal* record, svBitVecVal* store, svBitVecVal* scaled) {
+  clear_output(record, dsd::apri_rec_bits());
+  clear_output(store, dsd::apri_t_bits());
+  clear_output(scaled, dsd::apri_scaled_bits());
+  if (job < 0 || job >= job_model().jobs()) return 0;
+  const dsd::JobResult& res = job_model().result(job);
+  if (!res.done || re < 0 || re >= int(res.apri_records.size())) return 0;
+  dsd::pack_apri_rec(res.apri_records[size_t(re)], record);
+  const dsd::ApriRec& levels = res.apri_levels[size_t(re)];
+  dsd::pack_apri_t(levels.llr, store);
+  int metric[dsd::kMaxLayers][dsd::kBitsMax] = {};
+  for (int k = 0; k < dsd::kMaxLayers; k++)
+    for (int q = 0; q < dsd::kBitsMax; q++) metric[k][q] = dsd::apri_metric(levels.llr[k][q], job_model().apri_scale(job));
+  dsd::pack_apri_scaled(metric, scaled);
   return 1;
 }
 

@@ -87,6 +87,25 @@ void health_of_job(const JobResult& res, int res_count, uint64_t low[kHealthWord
       sum[kHealthDroppedLevels] += h.dropped_levels;
     }
   }
+  // Iterative jobs. Clamped bytes count when their beat is kept, ahead of the REs in it.
+  // Stale a-priori packets of an iterative job come ahead of its own packet, whereas a
+  // plain job may drop a stray packet at any time during its input.
+  if (res.iterative) {
+    low[kHealthIterativeRes] += low[kHealthDetectedRes];
+    high[kHealthIterativeRes] += high[kHealthDetectedRes];
+  }
+  if (res.done) {
+    size_t before = res.apri_clamped.size();
+    if (res_count >= 0)
+      before = std::min(before, (count * size_t(res.apri_llrs_per_re) + 15) / 16);
+    for (size_t beat = 0; beat < res.apri_clamped.size(); beat++) {
+      if (beat < before) low[kHealthApriClampedBytes] += uint64_t(res.apri_clamped[beat]);
+      high[kHealthApriClampedBytes] += uint64_t(res.apri_clamped[beat]);
+    }
+    bool ahead = res.iterative ? res_count != 0 : res_count < 0;
+    low[kHealthApriDroppedPackets] += ahead ? uint64_t(res.apri_dropped_low) : 0;
+    high[kHealthApriDroppedPackets] += uint64_t(res.apri_dropped_high);
+  }
   if (res_count >= 0 || !res.done) return;
 
   // One of the codes that a legal timing gives

@@ -106,6 +106,26 @@ JobCfg decode_descriptor(const uint32_t desc[16], bool interference) {
   return c;
 }
 
+int llrs_per_re(const JobCfg& cfg) {
+  const int layers = cfg.ni > 0 ? cfg.ns : cfg.nt;
+  int n = 0;
+  for (int l = 0; l < std::min(std::max(layers, 0), kMaxLayers); l++) n += mod_bits(cfg.mod[l]);
+  return n;
+}
+
+struct JobModel::ApriParse {
+  size_t end = 0;
+  size_t first = 0;
+  int kept = 0;  // beats kept for the job
+  bool started = false;
+  bool length_error = false;
+  bool framing_error = false;
+  bool timeout = false;
+  bool cut_by_abort = false;
+  int dropped = 0;
+  std::vector<int> clamped;
+};
+
 struct JobModel::Parse {
   size_t end = 0;
   size_t first = 0;
@@ -134,8 +154,6 @@ bool JobModel::insert_desc(int index, const uint32_t desc[16]) {
   Job job;
   std::copy(desc, desc + 16, job.desc);
   job.cfg = decode_descriptor(desc, interference_);
-  // The job level does not take the a-priori stream yet, so it refuses to run an iterative job
-  if (job.cfg.apri && !job.cfg.reject) throw std::logic_error("iterative jobs are not modelled at the job level");
   job.ill_cond = ill_cond_;
   jobs_.insert(jobs_.begin() + index, job);
   return true;
@@ -157,6 +175,14 @@ void JobModel::push_rx(const uint32_t data[4], bool last, uint32_t user) {
   rx_.push_back(beat);
 }
 
+void JobModel::push_apri(const uint32_t data[4], bool last, uint32_t user) {
+  StreamBeat beat;
+  std::copy(data, data + 4, beat.data);
+  beat.last = last;
+  beat.user = user & 0x1FFFFu;
+  apri_.push_back(beat);
+}
+
 void JobModel::input_timeout(int job) {
   if (job < 0 || job >= int(jobs_.size())) return;
   Job& j = jobs_[size_t(job)];
@@ -164,6 +190,120 @@ void JobModel::input_timeout(int job) {
   j.timed_out = true;
   j.timeout_chan = chan_.size();
   j.timeout_rx = rx_.size();
+  j.timeout_apri = apri_.size();
+}
+
+void JobModel::abort_input(int job) {
+  if (job < completed_ || job >= int(jobs_.size())) return;
+  for (size_t n = size_t(job); n < jobs_.size(); n++) jobs_[n].aborted = true;
+  Job& j = jobs_[size_t(job)];
+  j.abort_here = true;
+  j.abort_apri = apri_.size();
+}
+
+// The a-priori stream for one job. A plain job judges every start beat pushed so
+// far and never waits. An iterative job waits for its own packet like the sample
+// stream, and a rejected one drains it. Returns false while undecided.
+bool JobModel::parse_apri(const Job& job, size_t start, ApriParse& out) const {
+  const std::vector<StreamBeat>& q = apri_;
+  const bool keep = job.cfg.apri && !job.cfg.reject;
+  size_t limit = job.timed_out ? job.timeout_apri : std::numeric_limits<size_t>::max();
+  // No start beat is judged after the abort, so a packet that has not started stays for a later job
+  if (job.aborted) limit = job.abort_here ? std::min(limit, job.abort_apri) : start;
+  const int per_re = llrs_per_re(job.cfg);
+  const size_t res = size_t(std::max(job.cfg.sym_count, 0)) * size_t(std::max(job.cfg.prb_count, 0)) *
+                     size_t(kGroupsPerPrb * kGroupRes);
+  const size_t llrs = keep ? res * size_t(per_re) : 0;
+  const size_t expected = (llrs + 15) / 16;
+  out = ApriParse();
+  size_t pos = start;
+
+  // Judge start beats until the job's own packet; other beats are dropped silently
+  while (true) {
+    if (pos >= limit) {
+      out.timeout = job.timed_out && pos >= job.timeout_apri;
+      out.cut_by_abort = !out.timeout;
+      out.end = pos;
+      return true;
+    }
+    if (pos >= q.size()) {
+      if (!job.cfg.apri) {
+        out.end = pos;
+        return true;
+      }
+      return false;
+    }
+    const StreamBeat& beat = q[pos];
+    if (!start_bit(beat)) {
+      pos++;
+      continue;
+    }
+    int age = (job.cfg.seq - int((beat.user >> 1) & 0xFFFF)) & 0xFFFF;
+    if (age == 0xFFFF) {
+      // Held for the next job; an iterative job ends as FRAMING_ERROR
+      out.framing_error = job.cfg.apri;
+      out.end = pos;
+      return true;
+    }
+    if (age == 0 && job.cfg.apri) break;
+    // Stale, or the plain job's own number, which belongs to no job
+    out.dropped++;
+    pos++;
+    bool ended = beat.last;
+    while (!ended) {
+      if (pos >= limit || pos >= q.size() || start_bit(q[pos])) break;
+      ended = q[pos].last;
+      pos++;
+    }
+  }
+
+  // Take the packet: kept beats first, then surplus beats up to TLAST
+  out.started = true;
+  out.first = pos;
+  size_t taken = 0;
+  while (true) {
+    if (pos >= limit) {
+      bool by_abort = job.abort_here && pos >= job.abort_apri && !(job.timed_out && pos >= job.timeout_apri);
+      if (!by_abort) {
+        out.timeout = true;
+        out.end = pos;
+        return true;
+      }
+      // Drained to TLAST after the abort, and no longer kept
+      while (true) {
+        if (pos >= q.size()) return false;
+        if (start_bit(q[pos])) break;
+        if (q[pos++].last) break;
+      }
+      out.cut_by_abort = true;
+      out.end = pos;
+      return true;
+    }
+    if (pos >= q.size()) return false;
+    const StreamBeat& beat = q[pos];
+    if (pos > out.first && start_bit(beat)) {
+      out.length_error = keep;
+      out.end = pos;
+      return true;
+    }
+    if (taken < expected) {
+      int count = 0;
+      size_t first_llr = taken * 16;
+      for (size_t n = 0; n < 16 && first_llr + n < llrs; n++)
+        if (((beat.data[n / 4] >> (8 * (n % 4))) & 0xFF) == 0x80) count++;
+      out.clamped.push_back(count);
+      taken++;
+      out.kept = int(taken);
+    } else {
+      out.length_error = keep;
+    }
+    pos++;
+    if (beat.last) {
+      if (taken < expected) out.length_error = keep;
+      out.end = pos;
+      return true;
+    }
+  }
 }
 
 // Walks one stream for one job. Returns false while the beats pushed so far cannot decide it.
@@ -392,11 +532,17 @@ void classify(const JobCfg& cfg, std::vector<ReState>& states, JobResult& res) {
 
 }  // namespace
 
-void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx) {
+void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx, const ApriParse& apri) {
   JobResult& res = job.result;
   const JobCfg& cfg = job.cfg;
   res.done = true;
   res.seq = cfg.seq;
+  res.iterative = cfg.apri && !cfg.reject;
+  res.aborted = job.aborted;
+  res.apri_dropped_low = apri.dropped;
+  res.apri_dropped_high = apri.dropped;
+  res.apri_clamped = apri.clamped;
+  res.apri_llrs_per_re = llrs_per_re(cfg);
 
   if (cfg.reject) {
     res.code = kFieldError;
@@ -407,11 +553,28 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx) {
     if (chan.framing_error || rx.framing_error) mask |= 1 << kFramingError;
     if (chan.length_error || rx.length_error) mask |= 1 << kLengthError;
     if (chan.timeout || rx.timeout) mask |= 1 << kInputTimeout;
+    if (res.iterative) {
+      if (apri.framing_error) mask |= 1 << kFramingError;
+      if (apri.length_error) mask |= 1 << kLengthError;
+      if (apri.timeout) mask |= 1 << kInputTimeout;
+    }
     if (mask == 0) mask = 1 << kOk;
+    // Abort timing is not modelled, so the job's own code stays possible
+    if (job.aborted) mask |= 1 << kAborted;
     res.code_mask = mask;
     res.code = 0;
     while (!((mask >> res.code) & 1)) res.code++;
     bool all_erased = (mask >> kFramingError) & 1;
+
+    // A-priori records in RE order from the kept beats; an RE without all its n LLRs is missing
+    const int per_re = llrs_per_re(cfg);
+    const int layers_in = cfg.ni > 0 ? cfg.ns : cfg.nt;
+    const size_t received = size_t(apri.kept) * 16;
+    auto apri_byte = [&](size_t n) {
+      const StreamBeat& beat = apri_[apri.first + n / 16];
+      int value = int(int8_t((beat.data[(n % 16) / 4] >> (8 * (n % 4))) & 0xFF));
+      return value == -128 ? -127 : value;
+    };
 
     // Channel groups through the QR unit and REs through the rotation, in RE order
     const int group_count = cfg.sym_count * cfg.prb_count * kGroupsPerPrb;
@@ -455,12 +618,29 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx) {
             st.group = index;
             st.erased = qr_out.erase != 0;
             if (re_index < rx.received) st.sample = &rx_[rx.first + size_t(re_index)];
+
+            // The record in layer order, and in level order by the group's permutation
+            ApriRec record;
+            ApriRec levels;
+            if (res.iterative) {
+              size_t base = size_t(re_index) * size_t(per_re);
+              record.missing = base + size_t(per_re) > received;
+              for (int l = 0, n = 0; l < layers_in && !record.missing; l++)
+                for (int q = 0; q < mod_bits(cfg.mod[l]); q++, n++) record.llr[l][q] = apri_byte(base + size_t(n));
+              levels.missing = record.missing;
+              for (int k = 0; k < cfg.nt; k++)
+                for (int q = 0; q < kBitsMax; q++) levels.llr[k][q] = record.llr[qr_out.perm[k] & 3][q];
+              res.apri_records.push_back(record);
+              res.apri_levels.push_back(levels);
+            }
             if (st.erased) continue;
             Rx sample;
             for (int r = 0; r < kNumRx; r++) sample.y[r] = half_words(st.sample->data[r]);
             rotate(qr_out, sample, cfg.nt, st.task.ybar, st.saturated);
-            st.erased = st.saturated;
-            if (!st.erased) st.task = base_task(cfg, qr_out, st.task.ybar);
+            st.erased = st.saturated || record.missing;
+            if (st.erased) continue;
+            st.task = base_task(cfg, qr_out, st.task.ybar);
+            if (res.iterative) apri_load(st.task, qr_out.perm, record.llr, cfg.apri_scale);
           }
         }
       }
@@ -544,11 +724,20 @@ int JobModel::run() {
     Job& job = jobs_[size_t(completed_)];
     Parse chan;
     Parse rx;
+    ApriParse apri;
     if (!parse_stream(job, true, chan_pos_, chan)) break;
     if (!parse_stream(job, false, rx_pos_, rx)) break;
+    if (!parse_apri(job, apri_pos_, apri)) break;
     chan_pos_ = chan.end;
     rx_pos_ = rx.end;
-    finish_job(job, chan, rx);
+    apri_pos_ = apri.end;
+    finish_job(job, chan, rx, apri);
+
+    // After a framing error on another stream the block may end the job's input
+    // before its a-priori packet starts, and then drops that packet as stale for
+    // the next job instead
+    if (job.result.iterative && (chan.framing_error || rx.framing_error) && !apri.framing_error && apri.started)
+      job.result.apri_dropped_high++;
     completed_++;
   }
   return completed_;

@@ -16,6 +16,32 @@ package dsd_model_pkg;
     output bit [  $bits(park_t)-1:0] park
   );
 
+  // One RE of an iterative job. The design chapter appends apri_scaled_t and an iterative
+  // bit to task_t, and to result_t the same two, Δ of APRI_DELTA_W bits and a missing flag
+  // per lane. Those fields are passed apart here, lane 8k + q of delta_wide and missing
+  // for level k and bit q, and result's own delta holds Δ up to 65,535.
+  import "DPI-C" function void dsd_model_engine_apri(
+    input  bit [  $bits(task_t)-1:0] task_in,
+    input  bit [$bits(apri_scaled_t)-1:0] apri_in,
+    input  bit iterative,
+    output bit [$bits(result_t)-1:0] result,
+    output bit [$bits(apri_scaled_t)-1:0] apri_out,
+    output bit [LLRS_MAX-1:0][APRI_DELTA_W-1:0] delta_wide,
+    output bit [LLRS_MAX-1:0] missing
+  );
+
+  // Extrinsic LLR bytes of one iterative result, in level order
+  import "DPI-C" function void dsd_model_llr_apri(
+    input bit [$bits(result_t)-1:0] result,
+    input bit [$bits(apri_scaled_t)-1:0] apri_in,
+    input bit iterative,
+    input bit [LLRS_MAX-1:0][APRI_DELTA_W-1:0] delta_wide,
+    input bit [LLRS_MAX-1:0] missing,
+    input bit [LMAX_W-1:0] lmax,
+    input bit [7:0] llr_scale,
+    output bit [$bits(llr_out_t)-1:0] llr_out
+  );
+
   // Decision of one interferer from its votes per modulation, V(m) in votes[m]
   import "DPI-C" function int dsd_model_decide(
     input bit [CAND_W-1:0] cand,
@@ -79,7 +105,17 @@ package dsd_model_pkg;
     input bit last,
     input bit [RX_TUSER_W-1:0] user
   );
+  // TKEEP is not taken, because the block does not check it
+  import "DPI-C" function void dsd_model_push_apri(
+    input bit [AXIS_W-1:0] data,
+    input bit last,
+    input bit [APRI_TUSER_W-1:0] user
+  );
   import "DPI-C" function void dsd_model_input_timeout(input int job);
+  // CTRL.ABORT while job takes input, after the beats of that cycle are pushed. Every job
+  // from it on is aborted. Only the a-priori stream follows the abort: a started packet is
+  // drained, and one that has not started is left for a later job to drop as stale.
+  import "DPI-C" function void dsd_model_abort_input(input int job);
   import "DPI-C" function int dsd_model_run();
 
   // Returns 0 until the job completes, then one bit per status code a legal timing can give
@@ -137,11 +173,22 @@ package dsd_model_pkg;
     output longint high
   );
 
+  // A-priori record of one RE of a completed iterative job: apri_rec_t in layer order,
+  // apri_t in level order as the RE store holds it, apri_scaled_t as the task carries it;
+  // returns 0 when there is no such RE
+  import "DPI-C" function int dsd_model_apri_record(
+    input int job,
+    input int re,
+    output bit [$bits(apri_rec_t)-1:0] record,
+    output bit [$bits(apri_t)-1:0] store,
+    output bit [$bits(apri_scaled_t)-1:0] scaled
+  );
+
   import "DPI-C" function int dsd_model_record_bits(input int record);
 
   // Returns 0 when the model's record layout differs from dsd_pkg
   function automatic bit dsd_model_layout_ok();
-    int expected  [11];
+    int expected  [15];
     bit ok = 1'b1;
     expected[0] = $bits(task_t);
     expected[1] = $bits(result_t);
@@ -154,7 +201,11 @@ package dsd_model_pkg;
     expected[8] = $bits(cls_intake_t);
     expected[9] = $bits(cls_decision_t);
     expected[10] = $bits(rerun_t);
-    for (int record = 0; record < 11; record++) begin
+    expected[11] = $bits(apri_rec_t);
+    expected[12] = $bits(apri_t);
+    expected[13] = $bits(apri_scaled_t);
+    expected[14] = $bits(apri_cfg_t);
+    for (int record = 0; record < 15; record++) begin
       if (dsd_model_record_bits(record) != expected[record]) begin
         $display("dsd_model: record %0d is %0d bits in the model and %0d in dsd_pkg", record,
                  dsd_model_record_bits(record), expected[record]);

@@ -1,4 +1,5 @@
 // Packed records of the shared package, walked from the most significant member
+#include <algorithm>
 #include <stdexcept>
 
 #include "dsd_model.h"
@@ -241,6 +242,52 @@ void visit_rerun(V& v, Rerun& r) {
   v.field(1, r.s1_cap_hit);
 }
 
+// Sign and magnitude lanes of apri_t (7-bit) and apri_scaled_t (15-bit), [3][7] on top
+template <class V>
+void visit_lanes(V& v, int llr[kMaxLayers][kBitsMax], int magnitude_bits) {
+  for (int k = kMaxLayers - 1; k >= 0; k--) {
+    for (int q = kBitsMax - 1; q >= 0; q--) {
+      bool sign = llr[k][q] < 0;
+      int magnitude = sign ? -llr[k][q] : llr[k][q];
+      v.field(1, sign);
+      v.field(magnitude_bits, magnitude);
+      llr[k][q] = sign ? -magnitude : magnitude;
+    }
+  }
+}
+
+struct ApriLanes {
+  int llr[kMaxLayers][kBitsMax] = {};
+};
+
+struct ApriCfg {
+  bool iterative = false;
+  int scale = 0;
+};
+
+template <class V>
+void visit_apri_t(V& v, ApriLanes& a) {
+  visit_lanes(v, a.llr, 7);
+}
+
+template <class V>
+void visit_apri_rec(V& v, ApriRec& r) {
+  v.field(1, r.slot);
+  v.field(1, r.missing);
+  visit_lanes(v, r.llr, 7);
+}
+
+template <class V>
+void visit_apri_scaled(V& v, ApriLanes& a) {
+  visit_lanes(v, a.llr, 15);
+}
+
+template <class V>
+void visit_apri_cfg(V& v, ApriCfg& c) {
+  v.field(1, c.iterative);
+  v.field(8, c.scale);
+}
+
 template <class T, void (*Visit)(Sizer&, T&)>
 int size_of() {
   Sizer s;
@@ -262,6 +309,10 @@ int park_bits() { return size_of<Park, visit_park<Sizer>>(); }
 int cls_intake_bits() { return size_of<ClsIntake, visit_cls_intake<Sizer>>(); }
 int cls_decision_bits() { return size_of<ClsDecision, visit_cls_decision<Sizer>>(); }
 int rerun_bits() { return size_of<Rerun, visit_rerun<Sizer>>(); }
+int apri_t_bits() { return size_of<ApriLanes, visit_apri_t<Sizer>>(); }
+int apri_rec_bits() { return size_of<ApriRec, visit_apri_rec<Sizer>>(); }
+int apri_scaled_bits() { return size_of<ApriLanes, visit_apri_scaled<Sizer>>(); }
+int apri_cfg_bits() { return size_of<ApriCfg, visit_apri_cfg<Sizer>>(); }
 
 Task unpack_task(const uint32_t* bits) {
   Task t;
@@ -364,5 +415,48 @@ DSD_RECORD_PACKING(Park, park)
 DSD_RECORD_PACKING(ClsIntake, cls_intake)
 DSD_RECORD_PACKING(ClsDecision, cls_decision)
 DSD_RECORD_PACKING(Rerun, rerun)
+DSD_RECORD_PACKING(ApriRec, apri_rec)
+
+void pack_apri_t(const int llr[kMaxLayers][kBitsMax], uint32_t* bits) {
+  ApriLanes a;
+  std::copy(&llr[0][0], &llr[0][0] + kMaxLayers * kBitsMax, &a.llr[0][0]);
+  Writer w{bits, apri_t_bits()};
+  visit_apri_t(w, a);
+}
+
+void unpack_apri_t(const uint32_t* bits, int llr[kMaxLayers][kBitsMax]) {
+  ApriLanes a;
+  Reader r{bits, apri_t_bits()};
+  visit_apri_t(r, a);
+  std::copy(&a.llr[0][0], &a.llr[0][0] + kMaxLayers * kBitsMax, &llr[0][0]);
+}
+
+void pack_apri_scaled(const int llr[kMaxLayers][kBitsMax], uint32_t* bits) {
+  ApriLanes a;
+  std::copy(&llr[0][0], &llr[0][0] + kMaxLayers * kBitsMax, &a.llr[0][0]);
+  Writer w{bits, apri_scaled_bits()};
+  visit_apri_scaled(w, a);
+}
+
+void unpack_apri_scaled(const uint32_t* bits, int llr[kMaxLayers][kBitsMax]) {
+  ApriLanes a;
+  Reader r{bits, apri_scaled_bits()};
+  visit_apri_scaled(r, a);
+  std::copy(&a.llr[0][0], &a.llr[0][0] + kMaxLayers * kBitsMax, &llr[0][0]);
+}
+
+// Lane 8k + q at bits [17(8k+q)+16 : 17(8k+q)]
+void pack_delta_wide(const Result& result, uint32_t* bits) {
+  for (int k = 0; k < kMaxLayers; k++)
+    for (int q = 0; q < kBitsMax; q++) set_bits(bits, 17 * (8 * k + q), 17, uint64_t(result.delta[k][q]) & 0x1FFFF);
+}
+
+uint32_t missing_flags(const Result& result) {
+  uint32_t flags = 0;
+  for (int k = 0; k < kMaxLayers; k++)
+    for (int q = 0; q < kBitsMax; q++)
+      if (result.missing[k][q]) flags |= 1u << (8 * k + q);
+  return flags;
+}
 
 }  // namespace dsd

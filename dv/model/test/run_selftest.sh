@@ -10,6 +10,7 @@ cd "$root"
 g++ -std=c++17 -O2 -Wall -Wextra -Werror -o "$build/test_model" \
   dv/model/test/test_model.cpp dv/model/test/test_search.cpp dv/model/test/test_job.cpp \
   dv/model/test/test_health.cpp dv/model/test/test_interference.cpp dv/model/test/test_lookahead.cpp dv/model/test/test_apri.cpp \
+  dv/model/test/test_apri_job.cpp \
   dv/model/dsd_model_constellation.cpp dv/model/dsd_model_records.cpp \
   dv/model/dsd_model_search.cpp dv/model/dsd_model_apri.cpp dv/model/dsd_model_qr.cpp dv/model/dsd_model_rotate.cpp \
   dv/model/dsd_model_job.cpp dv/model/dsd_model_health.cpp

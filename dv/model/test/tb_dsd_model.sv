@@ -423,6 +423,139 @@ module tb_dsd_model;
     expect_equal(low, 12, "DETECTED_RES of the interference job");
   endtask
 
+  // One iterative QPSK job with a -128 byte in RE 5, then an iterative job aborted before its
+  // a-priori packet starts, which the plain job after it drops as stale
+  task automatic check_iterative_job();
+    bit [DESC_W-1:0] desc;
+    bit [AXIS_W-1:0] data;
+    bit [127:0] status;
+    bit [$bits(apri_rec_t)-1:0] record_bits;
+    bit [$bits(apri_t)-1:0] store_bits;
+    bit [$bits(apri_scaled_t)-1:0] scaled_bits;
+    apri_rec_t record;
+    apri_t store;
+    apri_scaled_t scaled;
+    byte apri_bytes[24];
+    longint low;
+    longint high;
+
+    dsd_model_reset();
+    desc = '0;
+    desc[DESC_APRI_BIT] = 1'b1;
+    desc[DESC_APRI_SCALE_LSB+:8] = 8'h40;
+    desc[34:32] = 3'd1;
+    desc[38:36] = 3'd1;
+    desc[71:68] = 4'd1;
+    desc[89:81] = 9'd1;
+    desc[103:96] = 8'd4;
+    desc[107:104] = 4'd2;
+    desc[127:120] = 8'h10;
+    desc[143:128] = 16'd640;
+    for (int job = 0; job < 3; job++) begin
+      desc[15:0] = 16'h0300 + 16'(job);
+      desc[DESC_APRI_BIT] = job < 2;
+      dsd_model_push_desc(desc);
+      data = '0;
+      data[31:0] = 32'd1000;
+      data[63:48] = 16'h0300 + 16'(job);
+      dsd_model_push_chan(data, 1'b0, 2'b11);
+      for (int beat = 0; beat < 12; beat++) begin
+        data = '0;
+        if (beat % 4 == 0) data[15:0] = 16'sd1000;
+        dsd_model_push_chan(data, beat == 11, 2'b00);
+      end
+      for (int re = 0; re < 12; re++) begin
+        data = '0;
+        data[15:0] = re[0] ? -16'sd707 : 16'sd707;
+        data[31:16] = 16'sd707;
+        dsd_model_push_rx(data, re == 11, re == 0 ? {16'h0300 + 16'(job), 1'b1} : 17'd0);
+      end
+      if (job == 1) dsd_model_abort_input(1);
+    end
+
+    // Job 0's packet: 24 LLRs in two beats, then job 1's packet after the abort
+    for (int n = 0; n < 24; n++) apri_bytes[n] = byte'(3 * n - 20);
+    apri_bytes[11] = -8'sd128;
+    for (int job = 0; job < 2; job++) begin
+      for (int beat = 0; beat < 2; beat++) begin
+        data = '0;
+        for (int n = 0; n < 16; n++) if (16 * beat + n < 24) data[8*n+:8] = apri_bytes[16*beat+n];
+        dsd_model_push_apri(data, beat == 1, beat == 0 ? {16'h0300 + 16'(job), 1'b1} : 17'd0);
+      end
+    end
+    expect_equal(dsd_model_run(), 3, "iterative, aborted and plain jobs completed");
+    expect_equal(dsd_model_job_status(0, status), 1 << STATUS_OK, "iterative job OK");
+    expect_equal(dsd_model_out_beats(0), 2, "24 extrinsic LLRs in two beats");
+    expect_equal(dsd_model_job_status(1, status) >> STATUS_ABORTED & 1, 1, "aborted job");
+
+    expect_equal(dsd_model_apri_record(0, 5, record_bits, store_bits, scaled_bits), 1, "record of RE 5");
+    record = apri_rec_t'(record_bits);
+    store = apri_t'(store_bits);
+    scaled = apri_scaled_t'(scaled_bits);
+    expect_equal(record.missing, 0, "RE 5 has its record");
+    expect_equal(record.llr[0][0], {1'b0, 7'd10}, "RE 5 b0 is byte 10");
+    expect_equal(record.llr[0][1], {1'b1, 7'd127}, "RE 5 b1 is -128 taken as -127");
+    expect_equal(store[0][1], {1'b1, 7'd127}, "one layer needs no permutation");
+    expect_equal(scaled[0][1], {1'b1, 15'd8128}, "-127 at APRI_SCALE 1.0 is 8,128 metric units");
+    expect_equal(scaled[1][0], 0, "no lanes above NT");
+    expect_equal(dsd_model_apri_record(2, 0, record_bits, store_bits, scaled_bits), 0, "no record in a plain job");
+
+    void'(dsd_model_health(0, -1, HEALTH_APRI_CLAMPED_BYTES, low, high));
+    expect_equal(low, 1, "APRI_CLAMPED_BYTES");
+    void'(dsd_model_health(0, -1, HEALTH_ITERATIVE_RES, low, high));
+    expect_equal(low, 12, "ITERATIVE_RES");
+    void'(dsd_model_health(2, -1, HEALTH_APRI_DROPPED_PACKETS, low, high));
+    expect_equal(low, 1, "job 1's packet dropped as stale by job 2");
+    void'(dsd_model_health(2, -1, HEALTH_ITERATIVE_RES, low, high));
+    expect_equal(high, 0, "ITERATIVE_RES of a plain job");
+  endtask
+
+  // Extrinsic bytes by hand: L_D = +1000, L_A = +200 clipped to Lmax 640, and a missing bit
+  // with stage-1 bit 1 at -Lmax; 640 * 16 / 1024 rounds to 10
+  task automatic check_llr_apri();
+    task_t task_in;
+    result_t result;
+    result_t result_plain;
+    apri_scaled_t apri_in;
+    apri_scaled_t apri_out;
+    bit [LLRS_MAX-1:0][APRI_DELTA_W-1:0] delta_wide;
+    bit [LLRS_MAX-1:0] missing;
+    llr_out_t llr_out;
+
+    result = '0;
+    result.nt = 3'd1;
+    result.ns = 3'd1;
+    result.level_mod[0] = MOD_QPSK;
+    result.label[0] = 8'b10;
+    apri_in = '0;
+    apri_in[0][0] = {1'b0, 15'd200};
+    delta_wide = '0;
+    delta_wide[0] = 17'd1000;
+    missing = '0;
+    missing[1] = 1'b1;
+    dsd_model_llr_apri(result, apri_in, 1'b1, delta_wide, missing, 16'd640, 8'h10, llr_out);
+    expect_equal($signed(llr_out.llr[0][0]), 10, "extrinsic byte clipped to Lmax");
+    expect_equal($signed(llr_out.llr[0][1]), -10, "missing counter-hypothesis at -Lmax");
+
+    // A plain task through the iterative entry gives the plain result
+    task_in = '0;
+    task_in.nt = 3'd1;
+    task_in.level_mod[0] = MOD_QPSK;
+    task_in.ybar[0].re = 16'sd512;
+    task_in.ybar[0].im = -16'sd256;
+    task_in.weight[0] = 16'd128;
+    task_in.factor[0] = 16'd2048;
+    task_in.t1 = 8'd1;
+    task_in.b[0] = 4'd2;
+    task_in.cap = 9'd3;
+    task_in.lmax = 16'd640;
+    dsd_model_engine(task_in, result_plain);
+    dsd_model_engine_apri(task_in, '0, 1'b0, result, apri_out, delta_wide, missing);
+    expect_equal(result == result_plain, 1, "plain task through the iterative entry");
+    expect_equal(missing, 0, "no missing flag in a plain task");
+    expect_equal(delta_wide[0], result_plain.delta[0][0], "wide delta of a plain task");
+  endtask
+
   initial begin
     if (!dsd_model_layout_ok()) begin
       $error("model record layout differs from dsd_pkg");
@@ -436,6 +569,8 @@ module tb_dsd_model;
     check_qr();
     check_jobs();
     check_interference_job();
+    check_iterative_job();
+    check_llr_apri();
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d checks failed", errors);
     $finish;

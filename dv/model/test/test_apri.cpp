@@ -809,16 +809,12 @@ void test_descriptor() {
   c = decode_descriptor(desc);
   check(!c.apri && !c.reject && c.apri_scale == 255 && c.group_prbs == 0, "APRI_SCALE of a plain job is ignored");
 
-  // The job level refuses an iterative job rather than run it as a plain one
+  // The job level takes an iterative descriptor and waits for its a-priori packet
   desc[0] = 7 | (1u << 16);
+  desc[5] = 64u << 16;
   JobModel m;
-  bool refused = false;
-  try {
-    m.push_desc(desc);
-  } catch (const std::logic_error&) {
-    refused = true;
-  }
-  check(refused, "the job-level model refuses an iterative job");
+  m.push_desc(desc);
+  check(m.run() == 0, "an iterative job without input is not completed");
 }
 
 }  // namespace

@@ -39,5 +39,6 @@ void test_health(std::mt19937& rng);
 void test_interference(std::mt19937& rng);
 void test_lookahead(std::mt19937& rng);
 void test_apri(std::mt19937& rng);
+void test_apri_jobs(std::mt19937& rng);
 
 #endif

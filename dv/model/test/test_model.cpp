@@ -1044,6 +1044,7 @@ int main(int argc, char** argv) {
   test_interference(rng);
   test_lookahead(rng);
   test_apri(rng);
+  test_apri_jobs(rng);
 
   std::printf("%d checks, %d failed\n", checks, failures);
   if (failures == 0) std::printf("TEST PASSED\n");

@@ -151,8 +151,8 @@ def maxlog_map_direct(case, prior, res):
 
 
 def write_apri_case(case, folder, apri_bytes, apri_scale, t1, b):
-    """The BER test's case folder with APRI set and the a-priori bytes in apri.hex,
-    one RE per line, byte 0 lowest."""
+    """The BER test's case folder with APRI set, the a-priori bytes in apri.hex (one RE
+    per line, byte 0 lowest) and the same bytes as a-priori stream beats in apri_beats.hex."""
     case.write(folder, dsd_cases.SEQ, t1, b, dsd_cases.LLR_SCALE, dsd_cases.LMAX)
     words = case.descriptor(dsd_cases.SEQ, t1, b, dsd_cases.LLR_SCALE, dsd_cases.LMAX)
     words[0] |= 1 << 16
@@ -166,6 +166,32 @@ def write_apri_case(case, folder, apri_bytes, apri_scale, t1, b):
             for i, b in enumerate(row):
                 line |= (int(b) & 0xFF) << (8 * i)
             f.write(f"{line:0{2 * len(row)}x}\n")
+    write_apri_beats(folder, apri_beats(apri_bytes, dsd_cases.SEQ))
+
+
+def apri_beats(apri_bytes, seq):
+    """The a-priori packet of one job, packed as its LLR packet is: the REs' bytes in
+    stream order, sixteen to a beat from byte 0. Returns (tdata, tkeep, tuser, tlast)
+    per beat, with the start bit and SEQ in tuser on the first beat only."""
+    flat = [int(b) & 0xFF for row in apri_bytes for b in row]
+    beats = []
+    for base in range(0, len(flat), 16):
+        chunk = flat[base:base + 16]
+        data = 0
+        for i, b in enumerate(chunk):
+            data |= b << (8 * i)
+        keep = (1 << len(chunk)) - 1
+        user = (1 | ((seq & 0xFFFF) << 1)) if base == 0 else 0
+        beats.append((data, keep, user, base + 16 >= len(flat)))
+    return beats
+
+
+def write_apri_beats(folder, beats):
+    """apri_beats.hex: one beat per line, {tuser[16:0], tlast, tkeep[15:0], tdata[127:0]}."""
+    with open(os.path.join(folder, "apri_beats.hex"), "w") as f:
+        for data, keep, user, last in beats:
+            word = (user << 145) | (int(last) << 144) | (keep << 128) | data
+            f.write(f"{word:041x}\n")
 
 
 def read_model(path, case):

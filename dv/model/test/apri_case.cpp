@@ -46,6 +46,24 @@ Cplx half_words(uint32_t word) {
 
 int byte_of(const Beat& b, int n) { return int((b.w[n / 4] >> (8 * (n % 4))) & 0xFF); }
 
+// apri_beats.hex of dv/gen/apri_float.py: {tuser[16:0], tlast, tkeep[15:0], tdata[127:0]} a line
+bool read_apri_beats(const std::string& path, std::vector<StreamBeat>& beats) {
+  std::ifstream in(path);
+  if (!in) return false;
+  std::string line;
+  while (std::getline(in, line)) {
+    if (line.size() != 41) continue;
+    StreamBeat b;
+    for (int word = 0; word < 4; word++)
+      b.data[word] = uint32_t(std::stoul(line.substr(size_t(33 - 8 * word), 8), nullptr, 16));
+    uint64_t top = std::stoull(line.substr(0, 9), nullptr, 16);
+    b.last = ((top >> 16) & 1) != 0;
+    b.user = uint32_t(top >> 17) & 0x1FFFFu;
+    beats.push_back(b);
+  }
+  return true;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -54,7 +72,9 @@ int main(int argc, char** argv) {
                  "usage: apri_case CASE_DIR APRI_HEX OUT_HEX\n"
                  "  APRI_HEX holds one line per RE: its a-priori bytes in LLR-stream order, byte 0 lowest;\n"
                  "  the descriptor's APRI_SCALE applies. OUT_HEX gets per RE the output bytes and then\n"
-                 "  the stage-1 labels (layer l in bits 8l and up), one line each.\n");
+                 "  the stage-1 labels (layer l in bits 8l and up), one line each. When CASE_DIR holds\n"
+                 "  apri_beats.hex, the job also runs through the job-level model from those beats, and\n"
+                 "  its packet must equal the RE-level bytes.\n");
     return 2;
   }
   std::string dir = argv[1];
@@ -91,6 +111,8 @@ int main(int argc, char** argv) {
   long cap_hits = 0;
   long clamped = 0;
   long erased = 0;
+  std::vector<int> all_bytes;
+  std::vector<bool> all_erased;
   int e = 0;
   for (int unit = 0; unit < cfg.sym_count * cfg.prb_count; unit++) {
     const Beat& header = chan[size_t(unit * kBeatsPerPrb)];
@@ -139,6 +161,10 @@ int main(int argc, char** argv) {
         } else {
           erased++;
         }
+        for (int n = 0; n < count; n++) {
+          all_bytes.push_back(int(int8_t(bytes[size_t(n)] & 0xFF)));
+          all_erased.push_back(qr_out.erase != 0 || saturated);
+        }
         for (int n = count - 1; n >= 0; n--) {
           char hex[3];
           std::snprintf(hex, sizeof hex, "%02x", bytes[size_t(n)] & 0xFF);
@@ -149,6 +175,41 @@ int main(int argc, char** argv) {
     }
   }
   std::fclose(out);
+
+  // The same job through the job-level model from the stream beats, when the folder has them
+  std::vector<StreamBeat> apri_stream;
+  if (read_apri_beats(dir + "/apri_beats.hex", apri_stream)) {
+    JobModel m;
+    m.push_desc(desc);
+    for (size_t n = 0; n < chan.size(); n++) {
+      uint32_t user = (n == 0 ? 1u : 0u) | (n % kBeatsPerPrb == 0 ? 2u : 0u);
+      m.push_chan(chan[n].w, n + 1 == chan.size(), user);
+    }
+    for (size_t n = 0; n < rx.size(); n++)
+      m.push_rx(rx[n].w, n + 1 == rx.size(), n == 0 ? 1u | uint32_t(cfg.seq) << 1 : 0u);
+    for (const StreamBeat& b : apri_stream) m.push_apri(b.data, b.last, b.user);
+    if (m.run() != 1) {
+      std::fprintf(stderr, "%s: the job-level model did not complete the job\n", dir.c_str());
+      return 1;
+    }
+    const JobResult& r = m.result(0);
+    size_t pos = 0;
+    long differ = 0;
+    for (const OutBeat& b : r.beats)
+      for (int i = 0; i < 16; i++) {
+        if (!((b.keep >> i) & 1)) continue;
+        int value = int(int8_t((b.data[i / 4] >> (8 * (i % 4))) & 0xFF));
+        bool flag = ((b.user >> i) & 1) != 0;
+        if (pos >= all_bytes.size() || value != all_bytes[pos] || flag != all_erased[pos]) differ++;
+        pos++;
+      }
+    if (r.code != kOk || pos != all_bytes.size() || differ != 0) {
+      std::fprintf(stderr, "%s: job-level model code %d, %zu LLRs, %ld differ from the RE-level bytes\n", dir.c_str(),
+                   r.code, pos, differ);
+      return 1;
+    }
+    std::printf("%s: the job-level model from apri_beats.hex gives the same %zu LLRs\n", dir.c_str(), pos);
+  }
   std::printf("%s: %d REs, %ld erased, mean visits %.2f, %ld stage-1 cap hits, %ld bytes of -128\n", dir.c_str(),
               res, erased, double(visits) / double(res - erased > 0 ? res - erased : 1), cap_hits, clamped);
   return 0;

@@ -622,6 +622,58 @@ void test_sequence(std::mt19937& rng) {
   }
 }
 
+// The interface chapter's example: plain job 7, iterative job 8, an a-priori start beat
+// numbered 8 or 9 in the cycle of job 7's last sample beat, or numbered 9 a cycle later
+void test_job_boundary(std::mt19937& rng) {
+  Job seven;
+  seven.seq = 7;
+  seven.apri = false;
+  Job eight = seven;
+  eight.seq = 8;
+  eight.apri = true;
+  Input in7 = make_input(seven, rng, 60.0, 0);
+  Input in8 = make_input(eight, rng, 60.0, 40);
+  std::vector<int> junk(40, 3);
+  Flat all_erased;
+  all_erased.llr.assign(size_t(eight.llrs()), 0);
+  all_erased.erased.assign(size_t(eight.llrs()), true);
+
+  for (int variant = 0; variant < 3; variant++) {
+    JobModel m;
+    push(m, seven);
+    push(m, eight);
+    push_chan_rx(m, in7);
+    if (variant == 0) push_apri(m, apri_beats(in8.apri, 8));
+    if (variant == 1) push_apri(m, apri_beats(junk, 9));
+    check(m.run() == 1, "job boundary: job 7 not completed");
+    if (variant == 2) push_apri(m, apri_beats(junk, 9));
+    if (variant == 1) push_apri(m, apri_beats(in8.apri, 8));
+    push_chan_rx(m, in8);
+    check(m.run() == 2, "job boundary: job 8 not completed");
+    const std::string id = "job boundary " + std::to_string(variant);
+    if (variant < 2)
+      expect_job(m.result(1), eight, reference(eight, in8, none_missing(eight)), kOk, id);
+    else
+      expect_job(m.result(1), eight, all_erased, kFramingError, id);
+    check(same_counter(m.result(0), kHealthApriDroppedPackets, variant == 1 ? 1 : 0) &&
+              same_counter(m.result(1), kHealthApriDroppedPackets, 0),
+          id + ": APRI_DROPPED_PACKETS");
+  }
+
+  // A beat held by a plain job for a plain job is that job's own number, so it is dropped
+  Job plain8 = eight;
+  plain8.apri = false;
+  JobModel m;
+  push(m, seven);
+  push(m, plain8);
+  push_chan_rx(m, in7);
+  push_apri(m, apri_beats(junk, 8));
+  push_chan_rx(m, in8);
+  check(m.run() == 2, "held beat for a plain job: jobs not completed");
+  check(same_counter(m.result(0), kHealthApriDroppedPackets, 0) && same_counter(m.result(1), kHealthApriDroppedPackets, 1),
+        "held beat for a plain job: dropped by that job");
+}
+
 // R6-5: a FIELD_ERROR iterative job drains its a-priori packet, and the next two run
 void test_field_error_ring(std::mt19937& rng) {
   Job bad;
@@ -768,6 +820,7 @@ void test_apri_jobs(std::mt19937& rng) {
   test_zero_priors(rng);
   test_framing(rng);
   test_sequence(rng);
+  test_job_boundary(rng);
   test_field_error_ring(rng);
   test_abort(rng);
 }

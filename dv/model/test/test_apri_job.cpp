@@ -390,6 +390,24 @@ void test_zero_priors(std::mt19937& rng) {
   Flat a = flatten(iterative.result(0));
   Flat b = flatten(reference_model.result(0));
   check(a.llr == b.llr && a.erased == b.erased, "interference zero priors: packet differs from the plain job");
+
+  // With priors, the interferer's level gets no lanes, whichever level it sits on
+  Input with_priors = make_input(j, rng, 40.0, 40);
+  JobModel m;
+  m.set_interference(true);
+  push_all(m, j, with_priors);
+  check(m.run() == 1 && m.result(0).code == kOk, "interference priors: not completed");
+  bool lanes_ok = m.result(0).apri_levels.size() == size_t(j.res());
+  for (size_t e = 0; lanes_ok && e < m.result(0).apri_levels.size(); e++) {
+    int nonzero_levels = 0;
+    for (int k = 0; k < 4; k++) {
+      bool any = false;
+      for (int q = 0; q < 8; q++) any |= m.result(0).apri_levels[e].llr[k][q] != 0;
+      nonzero_levels += any ? 1 : 0;
+    }
+    lanes_ok &= nonzero_levels <= 1 && m.result(0).apri_records[e].llr[1][0] == 0;
+  }
+  check(lanes_ok, "interference priors: lanes of the desired layer only");
 }
 
 // Short, misframed, long, time-out and -128

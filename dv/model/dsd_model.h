@@ -410,6 +410,7 @@ enum HealthCounter {
   kHealthReruns = 27,
   kHealthResumes = 28,
   kHealthDroppedLevels = 29,
+  kHealthStalePackets = 30,
   kHealthIterativeRes = 31,
   kHealthApriDroppedPackets = 32,
   kHealthApriClampedBytes = 33
@@ -453,6 +454,8 @@ struct JobResult {
   uint32_t status[4] = {};
   std::vector<HealthRe> health;  // one per RE in RE order
   std::vector<ClsGroupResult> groups;  // interference jobs only, in stream order
+  int stale_low = 0;  // stale packets dropped while the job looked for its own
+  int stale_high = 0;
   // Iterative jobs and the a-priori stream
   bool iterative = false;
   bool aborted = false;
@@ -504,6 +507,11 @@ class JobModel {
   // TKEEP is not checked by the block, so it is not taken
   void push_apri(const uint32_t data[4], bool last, uint32_t user);
   void input_timeout(int job);
+  // Drops every beat that the first `ran` jobs did not take, as the block does
+  // after a failed status write, and takes back the completion of later jobs,
+  // whose beats the block dropped; returns the jobs completed, or -1 when
+  // fewer than `ran` had completed
+  int discard_input(int ran);
   // CTRL.ABORT while job takes input: every job from it on is aborted, and on the
   // a-priori stream only a packet that has started is drained
   void abort_input(int job);

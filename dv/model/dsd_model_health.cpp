@@ -87,6 +87,12 @@ void health_of_job(const JobResult& res, int res_count, uint64_t low[kHealthWord
       sum[kHealthDroppedLevels] += h.dropped_levels;
     }
   }
+  // Stale packets come ahead of the job's own packets, so every RE follows them
+  if (res.done) {
+    low[kHealthStalePackets] += res_count == 0 ? 0 : uint64_t(res.stale_low);
+    high[kHealthStalePackets] += uint64_t(res.stale_high);
+  }
+
   // Iterative jobs. Clamped bytes count when their beat is kept, ahead of the REs in it.
   // Stale a-priori packets of an iterative job come ahead of its own packet, whereas a
   // plain job may drop a stray packet at any time during its input.

@@ -117,6 +117,10 @@ package dsd_model_pkg;
   // drained, and one that has not started is left for a later job to drop as stale.
   import "DPI-C" function void dsd_model_abort_input(input int job);
   import "DPI-C" function int dsd_model_run();
+  // Drops every beat pushed so far that the first `ran` jobs did not take, as the block
+  // does after a failed status write, and takes back the completion of later jobs;
+  // returns the jobs completed, or -1 when fewer than `ran` had completed
+  import "DPI-C" function int dsd_model_discard_input(input int ran);
 
   // Returns 0 until the job completes, then one bit per status code a legal timing can give
   import "DPI-C" function int dsd_model_job_status(

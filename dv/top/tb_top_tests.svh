@@ -770,9 +770,10 @@ task automatic test_bus_error();
   wait_cycles(100);
   reg_expect(REG_STATUS, 32'h2, 32'h2, "HALTED after a failed status write");
   reg_expect(REG_RING_HEAD, 32'hFFFF, 32'(job_d.ring_index), "RING_HEAD on the failed job");
+  // until CTRL.ENABLE = 1 the block drops every beat, so the packets go after it
+  reg_write(REG_CTRL, 32'h1);
   foreach (job_d.chan_pkt[i]) u_chan.push(job_d.chan_pkt[i]);
   foreach (job_d.rx_pkt[i]) u_rx.push(job_d.rx_pkt[i]);
-  reg_write(REG_CTRL, 32'h1);
   run_until_done();
   check_jobs();
   expect_irq((1 << IRQ_JOB_DONE) | (1 << IRQ_BUS_ERROR), 0);
@@ -1015,6 +1016,7 @@ endtask
 `include "tb_top_health.svh"
 `include "tb_top_lead.svh"
 `include "tb_top_fuzz.svh"
+`include "tb_top_release.svh"
 `include "tb_top_regs.svh"
 `include "tb_top_intf.svh"
 
@@ -1063,6 +1065,10 @@ task automatic run_test(string name);
     "lead_timeout_stale": `TB_TOP_TEST(3, test_lead_timeout_stale());
     "fuzz": `TB_TOP_TEST(4, test_fuzz(2000));
     "fuzz_quick": `TB_TOP_TEST(4, test_fuzz(150));
+    "stale_age": `TB_TOP_TEST(4, test_stale_age());
+    "stale_left": `TB_TOP_TEST(4, test_stale_left());
+    "seq_next": `TB_TOP_TEST(4, test_seq_next());
+    "write_error_held": `TB_TOP_TEST(4, test_write_error_held());
     "reg_meet": `TB_TOP_TEST(7, test_reg_meet());
     "ring_change": `TB_TOP_TEST(7, test_ring_change());
     "intf_basic": `TB_TOP_TEST(5, test_intf_basic());

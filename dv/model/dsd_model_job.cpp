@@ -736,13 +736,14 @@ int JobModel::run() {
     finish_job(job, chan, rx, apri);
 
     // After a framing error on one stream the block may end the job's input
-    // before the other stream's own packet starts, and then drops that packet
+    // before another stream's own packet starts, and then drops that packet
     // as stale for the next job instead
     JobResult& res = job.result;
+    const bool apri_framing = res.iterative && apri.framing_error;
     res.stale_low = chan.stale + rx.stale;
     res.stale_high = res.stale_low;
-    if (chan.framing_error && !rx.framing_error && rx.received > 0) res.stale_high++;
-    if (rx.framing_error && !chan.framing_error && chan.received > 0) res.stale_high++;
+    if ((chan.framing_error || apri_framing) && !rx.framing_error && rx.received > 0) res.stale_high++;
+    if ((rx.framing_error || apri_framing) && !chan.framing_error && chan.received > 0) res.stale_high++;
     if (res.iterative && (chan.framing_error || rx.framing_error) && !apri.framing_error && apri.started)
       res.apri_dropped_high++;
     completed_++;
@@ -756,6 +757,7 @@ int JobModel::discard_input(int ran) {
   completed_ = ran;
   chan_pos_ = chan_.size();
   rx_pos_ = rx_.size();
+  apri_pos_ = apri_.size();
   return completed_;
 }
 

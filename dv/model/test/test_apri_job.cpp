@@ -541,6 +541,8 @@ void test_sequence(std::mt19937& rng) {
     all_erased.llr.assign(size_t(j.llrs()), 0);
     all_erased.erased.assign(size_t(j.llrs()), true);
     expect_job(m.result(0), j, all_erased, kFramingError, "a-priori SEQ + 1");
+    check(counter(m.result(0), kHealthStalePackets) == 0 && counter(m.result(0), kHealthStalePackets, true) == 2,
+          "a-priori SEQ + 1: the job's own channel and sample packets may be left as stale");
     expect_job(m.result(1), next, reference(next, in_next, none_missing(next)), kOk, "job that takes the held packet");
     check(same_counter(m.result(0), kHealthApriDroppedPackets, 0) &&
               same_counter(m.result(1), kHealthApriDroppedPackets, 0),
@@ -562,6 +564,7 @@ void test_sequence(std::mt19937& rng) {
     m.run();
     expect_job(m.result(0), j, reference(j, in, none_missing(j)), kOk, "stale a-priori packets");
     check(same_counter(m.result(0), kHealthApriDroppedPackets, 4), "APRI_DROPPED_PACKETS counts four stale packets");
+    check(same_counter(m.result(0), kHealthStalePackets, 0), "stale a-priori packets are not STALE_PACKETS");
     check(same_counter(m.result(0), kHealthApriClampedBytes, uint64_t(clamped_in(in.apri))),
           "stale packets add no clamped bytes");
   }
@@ -690,6 +693,40 @@ void test_job_boundary(std::mt19937& rng) {
   check(m.run() == 2, "held beat for a plain job: jobs not completed");
   check(same_counter(m.result(0), kHealthApriDroppedPackets, 0) && same_counter(m.result(1), kHealthApriDroppedPackets, 1),
         "held beat for a plain job: dropped by that job");
+}
+
+// After a failed status write every beat pushed so far is dropped, the held a-priori
+// start beat of the next job included, and the re-sent jobs run as the first time
+void test_discard(std::mt19937& rng) {
+  Job first;
+  first.seq = 600;
+  Job later = first;
+  later.seq = 601;
+  Input in_first = make_input(first, rng, 60.0, 40);
+  Input in_later = make_input(later, rng, 60.0, 40);
+  std::vector<StreamBeat> packet_later = apri_beats(in_later.apri, later.seq);
+  JobModel m;
+  push_all(m, first, in_first);
+  push(m, later);
+  push_apri(m, std::vector<StreamBeat>(packet_later.begin(), packet_later.begin() + 1));
+  check(m.run() == 1, "discard: the first job alone ran");
+  push_chan_rx(m, in_later);
+  push_apri(m, std::vector<StreamBeat>(packet_later.begin() + 1, packet_later.end()));
+  check(m.discard_input(1) == 1, "discard: the later job is taken back");
+  uint32_t w[16];
+  first.words(w);
+  check(m.insert_desc(1, w), "discard: re-run ahead of the later job");
+  Input again = make_input(first, rng, 60.0, 40);
+  Input later_again = make_input(later, rng, 60.0, 40);
+  push_chan_rx(m, again);
+  push_apri(m, apri_beats(again.apri, first.seq));
+  push_chan_rx(m, later_again);
+  push_apri(m, apri_beats(later_again.apri, later.seq));
+  check(m.run() == 3, "discard: three jobs completed");
+  expect_job(m.result(1), first, reference(first, again, none_missing(first)), kOk, "discard: re-run");
+  expect_job(m.result(2), later, reference(later, later_again, none_missing(later)), kOk, "discard: job behind the re-run");
+  for (int n = 0; n < 3; n++)
+    check(same_counter(m.result(n), kHealthApriDroppedPackets, 0), "discard: nothing counted as dropped");
 }
 
 // R6-5: a FIELD_ERROR iterative job drains its a-priori packet, and the next two run
@@ -841,4 +878,5 @@ void test_apri_jobs(std::mt19937& rng) {
   test_job_boundary(rng);
   test_field_error_ring(rng);
   test_abort(rng);
+  test_discard(rng);
 }

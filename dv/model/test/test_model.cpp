@@ -1096,6 +1096,7 @@ int main(int argc, char** argv) {
       {"interference", [&] { test_interference(rng); }},
       {"lookahead", [&] { test_lookahead(rng); }},
       {"apri", [&] { test_apri(rng); }},
+      {"apri_jobs", [&] { test_apri_jobs(rng); }},
   };
   for (const auto& group : groups) {
     if (!only.empty() && only.find("," + group.first + ",") == std::string::npos) continue;

@@ -152,6 +152,7 @@ module dsd_job_proc
   logic                                  bus_error;
   abort_state_e                          abort_state;
   logic         [FLUSH_WAIT_W-1:0]       flush_wait;
+  logic                                  flush_step;
   logic                                  abort_start;
   logic                                  abort_finish;
   logic                                  table_busy_last;
@@ -338,10 +339,10 @@ module dsd_job_proc
       m_axi_awvalid <= 1'b0;
       m_axi_wvalid  <= 1'b0;
     end else begin
-      if (write_start) begin
-        write_busy <= 1'b1;
-      end else if (b_take) begin
-        write_busy <= 1'b0;
+      // A start and a response never meet, so the flag takes one write with a
+      // select to keep synthesis from joining two writes over an x
+      if (write_start || b_take) begin
+        write_busy <= write_start;
       end
       if (write_start) begin
         m_axi_awvalid <= 1'b1;
@@ -412,10 +413,8 @@ module dsd_job_proc
       end else if (restart) begin
         halted <= 1'b0;
       end
-      if (b_error) begin
-        write_failed <= 1'b1;
-      end else if (restart) begin
-        write_failed <= 1'b0;
+      if (b_error || restart) begin
+        write_failed <= b_error;  // one write, as for the busy flag
       end
       if (bus_error || restart) begin
         restart_armed <= 1'b0;
@@ -448,23 +447,31 @@ module dsd_job_proc
                         (table_jobs != '0 || table_busy_last);
   assign abort_finish = abort_state == ABORT_DRAIN && table_jobs == '0 && !write_busy;
 
+  // Idle is sampled only after the units have seen the flush for a few cycles
+  assign flush_step = abort_state == ABORT_FLUSH && flush_wait != FLUSH_SETTLE;
+
+  // The count takes one write with a select. Two writes in exclusive states
+  // would be joined by synthesis over an x.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_wait <= '0;
+    end else if (abort_state == ABORT_IDLE || flush_step) begin
+      flush_wait <= flush_step ? flush_wait + 1'b1 : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_state <= ABORT_IDLE;
-      flush_wait  <= '0;
     end else begin
       case (abort_state)
         ABORT_IDLE: begin
           if (abort_start) begin
             abort_state <= ABORT_FLUSH;
           end
-          flush_wait <= '0;
         end
         ABORT_FLUSH: begin
-          // Idle is sampled only after the units have seen the flush for a few cycles
-          if (flush_wait != FLUSH_SETTLE) begin
-            flush_wait <= flush_wait + 1'b1;
-          end else if (units_jp_idle) begin
+          if (flush_wait == FLUSH_SETTLE && units_jp_idle) begin
             abort_state <= ABORT_DRAIN;
           end
         end

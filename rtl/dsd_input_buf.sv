@@ -65,6 +65,7 @@ module dsd_input_buf
   logic active_q;
   logic accept;
   logic finish;
+  logic watching;
   logic [SLOT_W-1:0] slot_q;
   logic [SEQ_W-1:0] seq_q;
   logic [SYM_W-1:0] last_symbol_q;
@@ -137,6 +138,7 @@ module dsd_input_buf
   assign inbuf_jp_ready = run_q && !active_q && !jp_flush;
   assign accept = jp_inbuf_valid && inbuf_jp_ready;
   assign finish = active_q && !jp_flush && chan_done && rx_done;
+  assign watching = active_q && !jp_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,10 +148,10 @@ module dsd_input_buf
     end else begin
       run_q   <= 1'b1;
       flush_q <= jp_flush;
-      if (jp_flush || finish) begin
-        active_q <= 1'b0;
-      end else if (accept) begin
-        active_q <= 1'b1;
+      // An accept never meets a flush or a finish, so the flag takes one write with a
+      // select to keep synthesis from joining two writes over an x
+      if (jp_flush || finish || accept) begin
+        active_q <= !(jp_flush || finish);
       end
     end
   end
@@ -192,22 +194,17 @@ module dsd_input_buf
       abandon_framing_q <= 1'b0;
       abandon_timeout_q <= 1'b0;
     end else begin
-      abandon_framing_q <= active_q && !jp_flush && (chan_newer || rx_newer);
+      abandon_framing_q <= watching && (chan_newer || rx_newer);
       abandon_timeout_q <= timeout_expire;
-      if (accept) begin
-        code_q      <= STATUS_OK;
-        framed_q    <= 1'b0;
-        timed_out_q <= 1'b0;
-      end else if (active_q && !jp_flush) begin
-        if (code_q == STATUS_OK) begin
-          code_q <= code_event;
-        end
-        if (chan_newer || rx_newer) begin
-          framed_q <= 1'b1;
-        end
-        if (timeout_expire) begin
-          timed_out_q <= 1'b1;
-        end
+      // One write each, as for active_q
+      if (accept || (watching && code_q == STATUS_OK)) begin
+        code_q <= accept ? STATUS_OK : code_event;
+      end
+      if (accept || (watching && (chan_newer || rx_newer))) begin
+        framed_q <= !accept;
+      end
+      if (accept || (watching && timeout_expire)) begin
+        timed_out_q <= !accept;
       end
     end
   end

@@ -323,10 +323,10 @@ module dsd_input_chan
     end else begin
       state_q      <= state_next;
       drop_timed_q <= drop_timed_next;
-      if (state_q == ST_IDLE) begin
-        started_q <= 1'b0;
-      end else if (state_q == ST_WAIT && hold_pop && head_start && seq_equal) begin
-        started_q <= 1'b1;
+      // One write with a select, since two writes in exclusive states would be
+      // joined by synthesis over an x
+      if (state_q == ST_IDLE || (state_q == ST_WAIT && hold_pop && head_start && seq_equal)) begin
+        started_q <= state_q != ST_IDLE;
       end
     end
   end

@@ -144,15 +144,16 @@ module dsd_input_group
     end else begin
       if (take_header) begin
         expect_header_q <= 1'b0;
-        row_q           <= '0;
-      end else if (take_row) begin
-        row_q <= row_q + 1'b1;
+      end
+      // A header and a row never meet, so the row count takes one write with a
+      // select to keep synthesis from joining two writes over an x
+      if (take_header || take_row || push_any) begin
+        row_q <= (take_row && !push_any) ? row_q + 1'b1 : '0;
       end
       if (push_filler) begin
         fillers_only_q <= 1'b1;
       end
       if (push_any) begin
-        row_q     <= '0;
         re_base_q <= re_end;
         if (final_group) begin
           groups_complete_q <= 1'b1;

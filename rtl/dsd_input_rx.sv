@@ -303,10 +303,10 @@ module dsd_input_rx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
-    end else if (state_q == ST_IDLE) begin
-      started_q <= 1'b0;
-    end else if (state_q == ST_WAIT && push_data) begin
-      started_q <= 1'b1;
+    end else if (state_q == ST_IDLE || (state_q == ST_WAIT && push_data)) begin
+      // One write with a select, since two writes in exclusive states would be
+      // joined by synthesis over an x
+      started_q <= state_q != ST_IDLE;
     end
   end
 

@@ -170,25 +170,46 @@ Stage Main lane                                    Sibling lane
 0     issue, ``(D·w) >> 7`` from the node's two    ``(D·w) >> 7`` of the previous visit's sibling,
       axis terms, ``PM + E`` and ``diff - E``,     and ``PM + E`` beside it
       R·X products for the centre below, order
-      terms of the level entered in the last pass
+      terms of the level entered in the last
+      pass, copies of the issuing level's
+      enumerators and of every level's head
 1     ``m = (PM + E) + ((D·w) >> 7)`` and the      ``m = (PM + E) + ((D·w) >> 7)`` of the
       radius test, the centre's sum and clamp,     previous visit's sibling, written to the kept
       row pointers and head candidates of the      entry of its level; the issuing enumerator's
       issuing enumerator, offsets of every         cell of every row and the smallest head of the
       level's head                                 level's other enumerators, with their offsets
 2     next head of that enumerator, decision       the sibling: the new head, or that smallest
-      (descend, climb, end), ``c·f`` and the       head when it comes first
-      zigzags of the entered level, offsets of a
-      prepared or resumed first node
+      (descend, climb, end) and the head it        head when it comes first
+      climbs to, ``c·f`` and the zigzags of the
+      entered level, offsets of a prepared or
+      resumed first node
 3     frontier of the entered level, offsets of    squares of the sibling's offsets
       its nearest point and squares of the next
-      node's offsets, the next node of a climb
+      node's offsets, the next node of a climb,
+      the lane mark of the next node
 ===== ============================================ ===============================================
+
+No stage after the first reads a frontier record by level and modulation.
+Stage 0 copies, from the record as it arrives, the enumerator that issues in
+the pass (with the order terms it fills in the same stage), the heads of the
+level's other enumerators, and the head point of every level (the head of the
+enumerator that the level's lead names). The later stages work on these
+copies. They stay current for the whole pass, because only the issuing
+enumerator changes its pointers and head in stages 1 and 2, and a climb or a
+prepared level's first child always issues at another level than the one that
+moved. Stage 2 writes a new head back as its four head fields alone. The
+engine checker compares every copy with the record where it is read. A
+decision that climbs selects the head point of the level it picks, so stage 3
+only forms its coordinates. The lane mark that tells stage 0 which product
+lane takes the issued node's coordinates is a flop of its own, so neither the
+context's state nor the node's level fans out in front of the multipliers.
 
 Every path through a stage of either lane passes at most one 16x16 multiply
 and one add. The squares of the fourth stage give the axis terms t_re and
-t_im. The first stage adds them into the distance D, saturated at 2^16 - 1,
-and multiplies D by the level's weight, keeping ``(D·w) >> 7``. Beside the
+t_im. The first stage forms ``(D·w) >> 7`` with the distance D = t_re + t_im
+saturated at 2^16 - 1. It is built as ``t_re·w + t_im·w``, one adder tree with
+one carry network, and where t_re + t_im carries out of 16 bits the product
+``(2^16 - 1)·w`` is taken instead, so no add sits in front of the multiplier. Beside the
 multiplier, on paths of their own, it adds the node's energy term E to the
 parent metric and subtracts it from the margin ``diff`` that the radius
 leaves. Both energy sums take the two axis energies as a three-input add. The
@@ -218,22 +239,28 @@ the priority select fit beside the radius test, and the climb can cross any
 number of levels in one decision. The level's head is that sibling, so the
 fourth stage issues it as the next node, and the main lane computes the same
 metric again, which passes. With no level left, stage 1 ends. Neither the lane
-nor the end takes an issue slot, so an RE takes at most cap + 2 issue slots.
+nor the end takes an issue slot, so an RE takes at most cap + 2 issue slots,
+two more for each level with b = 0 (its ranking passes), and the preparation
+passes of extended or mapped levels described below. The engine unit test
+and the engine checker check this on every RE, extended runs, resumes and
+re-runs included, and check that one entry takes at most one preparation pass
+per modulation of the level's alphabet plus one. A resume takes none.
 
 The fourth stage holds at most one subtract ahead of each square. For the
 nearest point of a level on its own grid the subtract only touches the bits
 above the fraction, and the offsets of a head, of a prepared enumerator's
 nearest point and of a resume's parked point are formed from registers one or
-two stages earlier. Offsets are selected one stage after they are formed,
-because synthesis otherwise shares one subtract behind the selection. An
+two stages earlier. A head's offsets are selected one stage after they are
+formed, because synthesis otherwise shares one subtract behind the selection. An
 entry's and a head's offsets are squared apart and only the terms are
 selected, because the action that decides between them fans out widely in
 that stage.
 
-The sibling lane forms its candidates and their offsets in stage 1, from
-registers that the visit does not change there, so stage 2 only compares every
-row's head candidate with the best of the other enumerators beside the pick of
-the new head, and then selects. The R·X products of a centre take their
+The sibling lane forms its candidates and their offsets in stage 1, from the
+copies of stage 0: each row's next cell, and the smallest head of the other
+enumerators, already selected. Stage 2 only compares every row's head
+candidate with that best beside the pick of the new head, and then picks one
+of five. The R·X products of a centre take their
 coordinates and their row of R from registers that stage 3 fills, so no table
 sits in front of those multipliers either.
 
@@ -247,6 +274,19 @@ pass per lower-order modulation, then a pass in which the last enumerator gets
 its head and one that takes the smallest head as the level's first child.
 These passes issue no visit. Each context keeps the lower-order enumerators in
 two banks of three, one per interferer, beside its own frontier.
+
+Iterative detection will add the a-priori penalty A(x) and one more climb
+candidate, and the loop has room for both without a new stage. A is the sum of
+two per-axis table terms, so it joins ``PM + E`` and ``diff - E`` in stage 0
+as two more inputs of those sums, which sit on paths of their own beside the
+multiplier. The look-ahead lane keeps the bound, the metric without A, and
+needs no change. The climb's select in stage 2 compares every level's kept
+entry with the radius through one comparator per level and takes the lowest
+passing level from k + 1 up. The node's own level k is one more input at the
+low end of that select, and the leaf level gets a kept entry and comparator of
+its own. Note that the lane's bound for the node that ends a subtree lands in
+stage 1 of the following pass, one pass after this decision, so the feature
+must take the own-level candidate from the kept entry there.
 
 An extended run ends in the park register instead of the result register, and
 the record leaves on ``eng_cls_park_*`` under the usual handshake rules. A
@@ -722,7 +762,8 @@ rotation           one RE every 2 cycles or better
 dispatcher         one RE per cycle to the engines
 engine             one node visit per cycle, four contexts in fixed rotation,
                    the next RE loaded while the current one runs, at most
-                   cap + 2 issue slots per RE
+                   cap + 2 issue slots per RE beside ranking and preparation
+                   passes
 LLR unit           one RE every 2 cycles or better
 reorder buffer     one RE every 2 cycles or better
 packer             up to 16 LLRs per cycle

@@ -7,7 +7,6 @@ package dsd_engine_pkg;
   localparam int LEVEL_W = 2;
   localparam int VALUE_W = 5;
   localparam int DIST_W = 16;
-  localparam int DIST_HALF = DIST_W / 2;
   localparam int CENTRE_W = 16;
   localparam int ERR_W = 17;
   localparam int SHIFT_W = 20;
@@ -128,6 +127,7 @@ package dsd_engine_pkg;
     logic                                             prep_select;
     point_t [MAX_LAYERS-1:0]                          path;
     logic [MAX_LAYERS-1:0][1:0][COORD_W-1:0]          lane;
+    logic [MAX_LAYERS-1:0]                            lane_take;
     logic [1:0][COORD_W-1:0]                          next_coord;
     logic [LEVEL_W-1:0]                               next_entry;
     cplx16_t [MAX_LAYERS-1:0]                         lane_rbar;
@@ -187,20 +187,28 @@ package dsd_engine_pkg;
   } sibling_t;
 
   // What the second stage knows of the issuing level's next child before the new head is
-  // picked: the issuing enumerator's cell of every row after the pointer move, the
-  // offsets of its axis values, the heads of the level's enumerators with their offsets,
-  // and which of the other enumerators has the smallest head
+  // picked: the issuing enumerator's cell of every row after the pointer move with its
+  // offsets, and the smallest head of the level's other enumerators with its offsets
   typedef struct packed {
-    point_t [K_MAX-1:0]                 next;
-    logic [K_MAX-1:0][ROW_W-1:0]        next_col;
-    logic [1:0][K_MAX-1:0][ERR_W-1:0]   axis_error;
-    point_t [3:0]            head;
-    error_t [3:0]            head_error;
+    point_t [K_MAX-1:0]      next;
+    error_t [K_MAX-1:0]      next_error;
+    point_t                  other_head;
+    error_t                  other_error;
     logic                    other_valid;
-    logic [1:0]              other;
     logic [ORDER_DIST_W-1:0] other_order;
     mod_e                    other_mod;
   } ahead_t;
+
+  // Heads of the enumerators of the level that issues in a pass (bank slots 0 to 2 by
+  // modulation, 3 the level's own), read in the first stage
+  typedef struct packed {
+    point_t [3:0]                 head;
+    logic [3:0][ORDER_DIST_W-1:0] order;
+    logic [3:0]                   valid;
+    logic [CAND_W-1:0]            alphabet;
+    mod_e                         grid;
+    centre_t                      centre;
+  } view_t;
 
   // Side record that travels with a context through one pass
   typedef struct packed {
@@ -254,6 +262,10 @@ package dsd_engine_pkg;
     logic [DELTA_W-1:0]                     gain;
     ahead_t                                 ahead;
     sibling_t                               sibling;
+    frontier_t                              front;
+    view_t                                  view;
+    point_t [MAX_LAYERS-1:0]                head_x;
+    point_t                                 head_point;
   } side_t;
 
   // Grid side and axis candidates of a modulation
@@ -613,25 +625,25 @@ package dsd_engine_pkg;
     return sum[DIST_W] ? DIST_MAX : sum[DIST_W-1:0];
   endfunction
 
-  // Weighted distance (D·w) >> 7 with D = min(t_re + t_im, 2^16 - 1): the saturating add,
-  // then one 16x16 product. The add selects its upper half by the carry of the lower one,
-  // because synthesis builds a ripple adder here and the multiplier waits on it.
+  // Weighted distance (D·w) >> 7 with D = min(t_re + t_im, 2^16 - 1), taken as
+  // t_re·w + t_im·w so that synthesis builds both products as one adder tree with one carry
+  // network and no add in front of it. The carry of t_re + t_im, formed beside the
+  // tree, selects the saturated product (2^16 - 1)·w instead.
   function automatic logic [INC_W-1:0] weighted_dist(input logic [1:0][DIST_W-1:0] term,
                                                      input logic [WEIGHT_W-1:0] weight);
-    logic [DIST_HALF:0] low;
-    logic [DIST_HALF:0] high_zero;
-    logic [DIST_HALF:0] high_one;
-    logic [DIST_HALF:0] high;
-    logic [DIST_W-1:0] distance;
-    logic [DIST_W+WEIGHT_W-1:0] product;
-    low = {1'b0, term[0][DIST_HALF-1:0]} + {1'b0, term[1][DIST_HALF-1:0]};
-    high_zero = {1'b0, term[0][DIST_W-1:DIST_HALF]} + {1'b0, term[1][DIST_W-1:DIST_HALF]};
-    high_one = {1'b0, term[0][DIST_W-1:DIST_HALF]} + {1'b0, term[1][DIST_W-1:DIST_HALF]}
-        + (DIST_HALF + 1)'(1);
-    high = low[DIST_HALF] ? high_one : high_zero;
-    distance = {high[DIST_HALF-1:0], low[DIST_HALF-1:0]} | {DIST_W{high[DIST_HALF]}};
-    product = (DIST_W + WEIGHT_W)'(distance) * (DIST_W + WEIGHT_W)'(weight);
-    return INC_W'(product >> WEIGHT_FRAC);
+    localparam int PW = DIST_W + WEIGHT_W;
+    // verilator lint_off UNUSEDSIGNAL
+    logic [DIST_W:0] distance;
+    logic [PW:0] product;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [PW-1:0] saturated;
+    distance = {1'b0, term[0]} + {1'b0, term[1]};
+    product = (PW + 1)'(term[0]) * (PW + 1)'(weight) + (PW + 1)'(term[1]) * (PW + 1)'(weight);
+    saturated = PW'(DIST_MAX) * PW'(weight);
+    if (distance[DIST_W]) begin
+      return INC_W'(saturated >> WEIGHT_FRAC);
+    end
+    return INC_W'(product[PW-1:0] >> WEIGHT_FRAC);
   endfunction
 
   // Child metric min(PM + E + ((D·w) >> 7), 2^24 - 1) from the halves formed a stage earlier
@@ -722,6 +734,37 @@ package dsd_engine_pkg;
         MOD_16QAM: d.bank[c.re.level_index[level]][1] = front;
         default:   d.bank[c.re.level_index[level]][2] = front;
       endcase
+    end
+    return d;
+  endfunction
+
+  // New head of an enumerator, written alone so that the rest of the record needs no read
+  function automatic ctx_t head_put(input ctx_t c, input logic [LEVEL_W-1:0] level, input mod_e mod,
+                                    input logic valid, input logic [ROW_W-1:0] row,
+                                    input logic [ROW_W-1:0] col,
+                                    input logic [ORDER_DIST_W-1:0] order);
+    ctx_t d;
+    logic [ROW_W-1:0] slot;
+    d = c;
+    if (mod == c.front[level].mod) begin
+      d.front[level].head_valid = valid;
+      d.front[level].head_row = row;
+      d.front[level].head_col = col;
+      d.front[level].head_dist = order;
+    end else begin
+      case (mod)
+        MOD_QPSK:  slot = 2'd0;
+        MOD_16QAM: slot = 2'd1;
+        default:   slot = 2'd2;
+      endcase
+      for (int m = 0; m < LOW_SLOTS; m++) begin
+        if (slot == ROW_W'(unsigned'(m))) begin
+          d.bank[c.re.level_index[level]][m].head_valid = valid;
+          d.bank[c.re.level_index[level]][m].head_row = row;
+          d.bank[c.re.level_index[level]][m].head_col = col;
+          d.bank[c.re.level_index[level]][m].head_dist = order;
+        end
+      end
     end
     return d;
   endfunction

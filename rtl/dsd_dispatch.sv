@@ -302,16 +302,14 @@ module dsd_dispatch
   end
 
   always_ff @(posedge clk) begin
+    // The source takes one write with a select, since synthesis would join
+    // three exclusive writes over an x
     if (rerun_take | release_take | queue_pop) begin
-      re_index_p1 <= store_read_index;
+      re_index_p1  <= store_read_index;
+      re_source_p1 <= rerun_take ? SOURCE_RERUN : release_take ? SOURCE_RELEASE : SOURCE_ARRIVAL;
     end
     if (rerun_take) begin
-      re_source_p1 <= SOURCE_RERUN;
-      re_rerun_p1  <= cls_disp_rerun;
-    end else if (release_take) begin
-      re_source_p1 <= SOURCE_RELEASE;
-    end else if (queue_pop) begin
-      re_source_p1 <= SOURCE_ARRIVAL;
+      re_rerun_p1 <= cls_disp_rerun;
     end
   end
 

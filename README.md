@@ -137,7 +137,7 @@ dsd_rotate"`.
 | layout | cells after layout | slow corner setup / hold (ps) | fast corner setup / hold (ps) |
 |---|---|---|---|
 | `dsd_regs` | 2,855 | +978.9 / +50.3 | +1027.6 / +32.0 |
-| `dsd_job_proc` | 5,427 | +821.8 / +29.3 | +954.6 / +27.1 |
+| `dsd_job_proc` | 5,422 | +816.2 / +32.3 | +951.6 / +28.6 |
 | `dsd_input_buf` | 25,127 | +635.0 / +52.9 | +888.6 / +9.2 |
 | `dsd_dispatch` | 16,943 | +329.0 / +11.0 | +701.5 / +14.6 |
 | `dsd_llr` | 26,851 | +337.8 / +33.0 | +716.3 / +24.1 |
@@ -291,11 +291,12 @@ coverage`. It has not been timed since (see Known issues).
   before the reset, and does not draw a few fault combinations that its
   predictions cannot follow (listed in `doc/verification.rst`, "Fuzz test").
 - The equivalence job holds every x of a reference strictly, but the layouts
-  of `dsd_job_proc`, `dsd_input_buf`, `dsd_dispatch` and `dsd_engine` in the
-  Layout table were proved under an earlier job that let such an x take any
-  value. Their references still hold an x (an x constant in the first three,
-  an index that can pass an array's end in the engine, by the reference's
-  findings), and they have not been laid out and proved again.
+  of `dsd_input_buf`, `dsd_dispatch` and `dsd_engine` in the Layout table
+  were proved under an earlier job that let such an x take any value, and
+  have not been laid out and proved again. The references of the first two
+  hold no x since each of their registers takes one write through a select.
+  The engine's reference still holds an index that can pass an array's end,
+  by its findings.
 - When two jobs in a row lose their packet (or its start bit, or its number)
   on the same stream, the first of them finds no SEQ + 1 on that stream and
   drops every later packet as stale, and a stream that keeps sending never

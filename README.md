@@ -187,8 +187,8 @@ hold.
 | mutants killed or proved equivalent | 30, at most 2 waived | 36 rows (30 drawn across the units, one of them replaced when its line was gone, 3 for the health counters and 3 for the classifier): 31 killed, M06, M08 and M28 proved equivalent with eqy, M20 and M30 waived | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 95,123 cells, −35.5 ps (missed), +18.2 ps | `make synth-engine` |
 | QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
-| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,753,111 cells, −176.2 ps (missed), −11.5 ps before hold repair | `make synth` |
-| synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (51 s) | `make gls` |
+| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 1,839,779 cells, −265.6 ps (missed), −11.5 ps before hold repair | `make synth` |
+| synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (36 s) | `make gls` |
 | unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
 
 A whole CI run (`.ci/run` in a fresh clone with an empty HOME, which installs

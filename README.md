@@ -93,6 +93,10 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
 | `sw/dsd_regs.h` | register header for software |
 | `tools/README.rst` | the tools behind each make target, with versions |
 
+The interface, design and detection chapters also specify iterative detection
+with a-priori LLRs. The reference model runs it, and the RTL does not have it
+yet (see Known issues).
+
 ## Build and test
 
 The test command is `make lint elab test coverage formal mutants`, which

@@ -142,13 +142,13 @@ dsd_rotate"`.
 |---|---|---|---|
 | `dsd_regs` | 2,855 | +978.9 / +50.3 | +1027.6 / +32.0 |
 | `dsd_job_proc` | 5,422 | +816.2 / +32.3 | +951.6 / +28.6 |
-| `dsd_input_buf` | 25,127 | +635.0 / +52.9 | +888.6 / +9.2 |
-| `dsd_dispatch` | 16,943 | +329.0 / +11.0 | +701.5 / +14.6 |
+| `dsd_input_buf` | 25,358 | +496.1 / +47.0 | +801.0 / +24.8 |
+| `dsd_dispatch` | 17,677 | +268.1 / +25.8 | +678.6 / +19.6 |
 | `dsd_llr` | 26,851 | +337.8 / +33.0 | +716.3 / +24.1 |
 | `dsd_classifier` | 12,454 | +873.6 / +53.6 | +1516.1 / +13.6 |
 | `dsd_rob` | 20,836 | +913.3 / +25.1 | +997.5 / +23.9 |
-| `dsd_packer` | 6,312 | +1206.0 / +47.1 | +1647.9 / +29.1 |
-| `dsd_health` | 7,798 | +744.2 / +54.5 | +925.3 / +29.4 |
+| `dsd_packer` | 6,314 | +1332.4 / +38.5 | +1700.8 / +25.7 |
+| `dsd_health` | 8,370 | +750.2 / +53.2 | +927.3 / +35.6 |
 | `dsd_qr_scale` | 40,311 | +1037.8 / +38.8 | +1707.2 / +23.0 |
 | `dsd_qr_gram` | 62,862 | +547.6 / +39.9 | +1303.2 / +27.6 |
 | `dsd_qr_solve`, level 0 | 32,965 | +903.2 / +27.3 | +1772.0 / +25.5 |
@@ -164,7 +164,8 @@ dsd_rotate"`.
 
 Every layout routes every net with no router DRC violation, and the
 equivalence checker proves each routed netlist equal to its RTL (`make
-pnr-report`). Cell counts include the hold buffers, which are many because
+pnr-report`). The proofs hold every x of a reference strictly, and no
+reference has one. Cell counts include the hold buffers, which are many because
 the ports are timed against an ideal clock at the port. The QR unit's own
 glue around its frames (entry state and output record) is in no layout.
 
@@ -294,13 +295,6 @@ coverage`. It has not been timed since (see Known issues).
 - The fuzz test checks a job cut by a reset only on the beats that left
   before the reset, and does not draw a few fault combinations that its
   predictions cannot follow (listed in `doc/verification.rst`, "Fuzz test").
-- The equivalence job holds every x of a reference strictly, but the layouts
-  of `dsd_input_buf`, `dsd_dispatch` and `dsd_engine` in the Layout table
-  were proved under an earlier job that let such an x take any value, and
-  have not been laid out and proved again. The references of the first two
-  hold no x since each of their registers takes one write through a select.
-  The engine's reference still holds an index that can pass an array's end,
-  by its findings.
 - When two jobs in a row lose their packet (or its start bit, or its number)
   on the same stream, the first of them finds no SEQ + 1 on that stream and
   drops every later packet as stale, and a stream that keeps sending never

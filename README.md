@@ -288,8 +288,10 @@ coverage`. It has not been timed since (see Known issues).
 - Formal proofs are at small sizes: the reorder buffer with 16 entries in CI
   (128 entries only when named), the tag flow and the classifier with four
   tags and two engine ports. The classifier's proofs and the flow's wait bound
-  are bounded (depths 14, 28 and 20). The engine is not proved, and its
-  return bound is checked in simulation for single-modulation alphabets only.
+  are bounded (depths 14, 28 and 20). The engine is not proved. Its return
+  bound is checked in simulation on every RE of the engine's unit test and by
+  its bound checker, extended runs, resumes and re-runs included, with the
+  passes that prepare an extended level counted apart.
 - Mutants M20 and M30 are waived on reasoning and not proved. M28 is proved
   equivalent with the products and shifts cut out of both designs.
 - The fuzz test checks a job cut by a reset only on the beats that left

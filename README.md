@@ -224,6 +224,12 @@ coverage`. It has not been timed since (see Known issues).
   path that starts or ends outside the engines meets by more than +250 ps in
   `make synth` except the rotation's first multiply stage and the QR unit
   (from +3.5 to +105 ps over runs), which meet alone (`make synth-unit`).
+- The engine's first stage weights the distance as t_re·w + t_im·w, two
+  16x16 products summed in one carry tree, so that no add sits in front of a
+  multiplier. Every path still passes one multiplier array and one carry
+  network, but the stage holds two multipliers per lane where the rule of at
+  most one 16x16 multiply and an add per metric stage can be read as one
+  (design chapter, "Engine").
 - Hold before hold repair is −11.5 ps in `make synth`, from the LLR unit's
   output register into the write data of the reorder buffer's macro. The path
   crosses two units, so no unit layout holds it, and the whole design has not

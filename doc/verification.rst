@@ -580,11 +580,12 @@ Figures
 ================================ ========== ========== =======================
 Tests                            Line       Branch     Make target
 ================================ ========== ========== =======================
-unit and top-level tests         99.19 %    97.56 %    ``make coverage``
+unit and top-level tests         98.07 %    97.31 %    ``make coverage``
 ================================ ========== ========== =======================
 
-The run missed 7 of 864 line points and 30 of 1,228 branch points (5 and 4
-more are excluded), which ``build/coverage/missed.txt`` lists after a run. None of them has been examined for a directed test yet. Every
+The run missed 17 of 879 line points and 34 of 1,266 branch points (5 and 4
+more are excluded), which ``build/coverage/missed.txt`` lists after a run.
+None of them has been examined for a directed test yet. Every
 required cover point of the plan was hit, and ``stall_axi_r`` and
 ``stall_axi_b`` were not.
 
@@ -602,7 +603,9 @@ still gave one of 10.5 MB. The unit testbenches' largest functions are up to
 6.25 MB (``tb_llr``), and without the cache their C++ took up to 13 minutes
 (``tb_classifier``, 790 s) under a load of 45. The top-level tests run in 1
 to 5 seconds each in Verilator, except ``counters`` (11 s), ``sink_stall``
-(29 s), ``fuzz_quick`` (43 s) and ``reg_meet`` (58 s).
+(29 s), ``fuzz_quick`` (43 s) and ``reg_meet`` (58 s). In a CI run on 8
+free cores from an empty cache, the two top-level builds' C++ took 404 s and
+372 s, and the whole ``.ci/run`` took 1,807 s.
 
 In the read-write case of ``reg_meet`` the register read returns on the
 clock edge that the port monitor records it on. The two run in either order,

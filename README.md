@@ -197,9 +197,8 @@ hold.
 | unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
 
 A whole CI run (`.ci/run` in a fresh clone with an empty HOME, which installs
-what it needs and runs `make lint elab test coverage formal mutants`) took 26
-minutes (1,531 s) on 8 cores before the top-level tests joined `make
-coverage`. It has not been timed since (see Known issues).
+what it needs and runs `make lint elab test coverage formal mutants`) took 30
+minutes (1,807 s) on 8 cores, with the compiler cache empty at the start.
 
 ## Known issues
 
@@ -254,13 +253,10 @@ coverage`. It has not been timed since (see Known issues).
   stage-1 cap hits (1,685 against 914 at I_A = 0.2), because the child order
   stays the distance order.
 - `make coverage` builds the top-level testbench twice in Verilator (the
-  second for the 6-bit counters of `counters_sat`), each 439 C++ files of
-  104 MB. On a machine shared with other jobs, with `JOBS=3` and the unit
-  testbenches from the compiler cache, the target took 17 minutes (1,046 s),
-  most of it in the C++ compiler. A whole CI run, which starts with an empty
-  cache, has not been timed with it on 8 free cores, so whether CI stays near
-  half an hour is not known. The target tests stay out of the coverage run
-  and run in `make test` only (`doc/verification.rst`, "Coverage").
+  second for the 6-bit counters of `counters_sat`), and their C++ takes most
+  of a CI run (404 s and 372 s on 8 cores from an empty cache). The target
+  tests stay out of the coverage run and run in `make test` only
+  (`doc/verification.rst`, "Coverage").
 - Two declared cover points are never hit and are not required: the block
   never holds RREADY or BREADY of its AXI4 master low outside reset, which is
   legal (`doc/verification.rst`, "Cover points not required"). The cover

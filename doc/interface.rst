@@ -87,6 +87,8 @@ Field                 Meaning
 header ``[31:0]``     σ², the complex noise variance E|n|² per receive
                       antenna, unsigned integer in squared input LSBs.
 header ``[32]``       Saturation flag for this PRB and symbol.
+header ``[33]``       The sender's receive antenna count, 0 for four and 1 for
+                      eight. Only the packet's first header is checked.
 header ``[63:48]``    Job sequence number. Only the packet's first header is
                       checked.
 matrix beat *r*       Receive antenna *r* (0 to 3) of the group's matrix. Entry
@@ -242,6 +244,7 @@ Word Bits       Field          Meaning and check
 1    [2:0]      NT             Layers, 1 to 4.
 1    [6:4]      NS             Desired layers (layers 0 to NS-1), 1 to NT.
 1    [9:8]      NI             Interfering layers (layers NS to NT-1), 0 to 2, NS + NI = NT.
+1    [11:10]    NR             Receive antennas: 0 for four, 1 for eight. 2 and 3 are rejected.
 1    [12]       ORDER          0: standard sorted order. 1: modified order. Ignored when NI > 0,
                                where the modified order is always used.
 1    [23:16]    MOD            Two bits per layer, layer *l* at [17+2l:16+2l]: 0 QPSK,
@@ -303,6 +306,7 @@ Code Name           Meaning
 4    FRAMING_ERROR  An input packet carried the wrong job sequence number.
 5    INPUT_TIMEOUT  An input packet stalled for INPUT_TIMEOUT cycles.
 6    ABORTED        The job was in the table when CTRL.ABORT was written.
+7    NR_MISMATCH    An input packet was sent for the other receive antenna count.
 ==== ============== ================================================================
 
 When several errors hit one job, the code is the first error detected, and

@@ -3,13 +3,14 @@ package dsd_pkg;
 
   // Block geometry
   localparam int MAX_LAYERS = 4;
-  localparam int NUM_RX = 4;
+  localparam int MAX_RX = 8;
+  localparam int RX_PER_BEAT = 4;
   localparam int NUM_CONTEXTS = 4;
   localparam int NUM_SLOTS = 2;
   localparam int SLOT_W = 1;
   localparam int GROUP_RES = 4;
   localparam int GROUPS_PER_PRB = 3;
-  localparam int BEATS_PER_PRB = 13;
+  localparam int MATRICES_PER_PRB = 3;
   localparam int MAX_PRBS = 273;
   localparam int SYMBOLS_PER_SLOT = 14;
   localparam int NUM_RBAR = 6;
@@ -22,7 +23,7 @@ package dsd_pkg;
   localparam int AXIS_W = 128;
   localparam int AXIS_BYTES = AXIS_W / 8;
   localparam int CHAN_TUSER_W = 2;
-  localparam int RX_TUSER_W = 17;
+  localparam int RX_TUSER_W = 18;
   localparam int AXI_ADDR_W = 32;
   localparam int AXI_DATA_W = 128;
   localparam int AXI_STRB_W = AXI_DATA_W / 8;
@@ -40,6 +41,16 @@ package dsd_pkg;
   localparam int SEQ_W = 16;
   localparam int SEQ_WINDOW = 8;
   localparam int DRAIN_W = 20;
+
+  // Receive antennas per job: descriptor code, the sender's bit on each
+  // stream's start beat, and beat counts wide enough for a 14-symbol,
+  // 273-PRB job at eight antennas (95,550 channel beats)
+  localparam int NR_CODE_W = 2;
+  localparam logic [NR_CODE_W-1:0] NR_CODE_4 = 2'd0;
+  localparam logic [NR_CODE_W-1:0] NR_CODE_8 = 2'd1;
+  localparam int RX_TUSER_NR_BIT = 17;
+  localparam int CHAN_HEADER_NR_BIT = 33;
+  localparam int BEAT_COUNT_W = 17;
   localparam int COORD_W = 16;
   localparam int COORD_FRAC = 10;
   localparam int RBAR_W = 16;
@@ -107,7 +118,8 @@ package dsd_pkg;
     STATUS_LENGTH_ERROR  = 4'd3,
     STATUS_FRAMING_ERROR = 4'd4,
     STATUS_INPUT_TIMEOUT = 4'd5,
-    STATUS_ABORTED       = 4'd6
+    STATUS_ABORTED       = 4'd6,
+    STATUS_NR_MISMATCH   = 4'd7
   } status_e;
 
   // Reasons an RE leaves as an erasure, one bit each
@@ -243,7 +255,7 @@ package dsd_pkg;
     mod_e [MAX_LAYERS-1:0] mod;
     logic [2:0] reserved1b;
     logic order_modified;
-    logic [1:0] reserved1a;
+    logic [NR_CODE_W-1:0] nr;
     logic [1:0] ni;
     logic [0:0] reserved1;
     logic [2:0] ns;
@@ -261,6 +273,7 @@ package dsd_pkg;
     logic [2:0] ns;
     logic [1:0] ni;
     logic order_modified;
+    logic nr8;
     mod_e [MAX_LAYERS-1:0] mod;
     logic [1:0][3:0] cand;
     logic [SYM_W-1:0] sym_first;
@@ -290,34 +303,39 @@ package dsd_pkg;
     status_e code;
   } job_status_t;
 
-  // Input buffer to QR unit, one channel group
+  // Input buffer to QR unit, one channel group; rows 4 to 7 are zero at NR = 4
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic last;
+    logic nr8;
     logic [SYM_W-1:0] symbol;
     logic [PRB_W-1:0] prb;
     logic [SUB_W-1:0] sub;
     logic [ERASE_W-1:0] erase;
     logic [SIGMA2_W-1:0] sigma2;
-    cplx16_t [NUM_RX-1:0][MAX_LAYERS-1:0] h;
+    cplx16_t [MAX_RX-1:0][MAX_LAYERS-1:0] h;
   } group_t;
 
-  // Input buffer to rotation, one RE of received samples
+  // Input buffer to rotation, one whole RE of received samples; antennas 4
+  // to 7 are zero at NR = 4
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
-    cplx16_t [NUM_RX-1:0] y;
+    logic nr8;
+    cplx16_t [MAX_RX-1:0] y;
   } rx_t;
 
-  // QR unit to rotation, one channel group; level 0 is the leaf
+  // QR unit to rotation, one channel group; level 0 is the leaf, and filter
+  // columns 4 to 7 are zero at NR = 4
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic last;
+    logic nr8;
     logic [SYM_W-1:0] symbol;
     logic [PRB_W-1:0] prb;
     logic [SUB_W-1:0] sub;
     logic [ERASE_W-1:0] erase;
     logic [MAX_LAYERS-1:0][1:0] perm;
-    cplx16_t [MAX_LAYERS-1:0][NUM_RX-1:0] filt;
+    cplx16_t [MAX_LAYERS-1:0][MAX_RX-1:0] filt;
     logic [MAX_LAYERS-1:0][FILT_EXP_W-1:0] filt_exp;
     cplx16_t [NUM_RBAR-1:0] rbar;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;

@@ -783,7 +783,8 @@ Offset           Name                 Counts
 0x180            APRI_DROPPED_PACKETS A-priori packets dropped as stale or as belonging
                                       to no job, counted at their start beat.
 0x184            APRI_CLAMPED_BYTES   A-priori bytes of -128 taken as -127.
-0x188-0x1FC      reserved             Read as zero.
+0x188            NR_MISMATCH_JOBS     Jobs completed with status code 7 (NR_MISMATCH).
+0x18C-0x1FC      reserved             Read as zero.
 ================ ==================== =================================================
 
 VOTES, RERUNS, RESUMES and DROPPED_LEVELS belong to interference mode, and

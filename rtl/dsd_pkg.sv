@@ -550,4 +550,7 @@ package dsd_pkg;
   localparam int HEALTH_APRI_CLAMPED_BYTES = 33;
   localparam int HEALTH_WORDS_ITERATIVE = 64;
 
+  // Jobs ended with STATUS_NR_MISMATCH, past the words of JOBS_BY_CODE
+  localparam int HEALTH_NR_MISMATCH_JOBS = 34;
+
 endpackage

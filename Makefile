@@ -147,11 +147,12 @@ apri-ber:
 	  > $(APRI_BER)/result.txt || status=1; cat $(APRI_BER)/result.txt; exit $$status
 
 # Survivors without a waiver must be proved equivalent by their eqy job. A job
-# that does not finish in time would be listed here as a known issue.
+# that does not finish in time would be listed here as a known issue. Each row
+# runs its unit test with the options of UNIT_TESTS, random initial state included.
 MUTANT_KNOWN_ISSUES =
 mutants:
 	SIM_RUN="$(SIM_RUN)" MUTANT_KNOWN_ISSUES="$(MUTANT_KNOWN_ISSUES)" \
-	  python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	  python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --unit-tests "$(UNIT_TESTS)"
 	python3 dv/mutants/eqy/prove.py --jobs $(JOBS) --skip "$(MUTANT_KNOWN_ISSUES)"
 
 # Proofs of the FIFO, the reorder buffer, the packer, the tag flow through the

@@ -32,7 +32,7 @@ UNITS = {
     "qr": (["rtl/dsd_qr.sv", "rtl/dsd_qr_gram.sv", "rtl/dsd_qr_rsqrt.sv", "rtl/dsd_qr_scale.sv",
             "rtl/dsd_qr_solve.sv", "rtl/dsd_qr_update.sv", "rtl/dsd_qr_dot2.sv"], "qr"),
     "engine": (["rtl/dsd_engine.sv", "rtl/dsd_node_metric.sv", "rtl/dsd_sibling_metric.sv", "rtl/dsd_node_entry.sv",
-                "rtl/dsd_s1_engine.sv", "rtl/dsd_s2_engine.sv"], "engine"),
+                "rtl/dsd_s1_engine.sv", "rtl/dsd_s2_engine.sv", "rtl/dsd_engine_pkg.sv"], "engine"),
     "dispatch": (["rtl/dsd_dispatch.sv", "rtl/dsd_dispatch_wait.sv"], "dispatch"),
     "llr": (["rtl/dsd_llr.sv"], "llr"),
     "health": (["rtl/dsd_health.sv"], "health"),
@@ -116,12 +116,17 @@ def shuf(lines, count, seed):
 def draw(args):
     rows = read_table()
     files, test = UNITS[args.unit]
+    if args.file:
+        if args.file not in files:
+            print(f"mutants: {args.file} is not a file of unit {args.unit}")
+            return 1
+        files = [args.file]
     pool = candidates(files)
     taken = {(r["file"], r["line"]) for r in rows}
     pool = [c for c in pool if (c[0], str(c[1])) not in taken]
     control = [c for c in pool if c[2] == "control"]
     data = [c for c in pool if c[2] == "data"]
-    half = (args.count + 1) // 2
+    half = (args.count + 1) // 2 if args.control is None else min(args.control, args.count)
     picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
     rng = random.Random(args.seed)
     next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
@@ -134,9 +139,10 @@ def draw(args):
         next_id += 1
     write_table(rows)
     print(f"drew {len(picked)} mutants for {args.unit}")
+    return 0
 
 
-def run_one(row, build, test_specs):
+def run_one(row, build, test_specs, sim):
     work = os.path.join(build, row["id"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
@@ -156,14 +162,13 @@ def run_one(row, build, test_specs):
     lines[number - 1] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    flist, top = test_specs[row["test"]]
-    sim = os.environ["SIM_RUN"].split()
+    flist, top, options = test_specs[row["test"]]
     check = subprocess.run(sim + ["--lint-only", "-f", flist, "--top", top], cwd=work,
                            capture_output=True, text=True)
     if check.returncode != 0:
         return row, "does not build"
     try:
-        result = subprocess.run(sim + ["-f", flist, "--top", top, "--seed", "1", "+seed=1"], cwd=work,
+        result = subprocess.run(sim + ["-f", flist, "--top", top, "--seed", "1", "+seed=1"] + options, cwd=work,
                                 capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out (no kill)"
@@ -171,12 +176,36 @@ def run_one(row, build, test_specs):
     return row, "survived" if passed else "killed"
 
 
+def make_settings():
+    """Simulator command and unit-test specs as the Makefile sets them for make test."""
+    rule = "mutant-settings: ; @printf '%s\\n' '$(SIM_RUN)' '$(UNIT_TESTS)'"
+    result = subprocess.run(["make", "-s", "--no-print-directory", "-C", ROOT, f"--eval={rule}", "mutant-settings"],
+                            capture_output=True, text=True)
+    lines = result.stdout.splitlines()
+    if result.returncode != 0 or len(lines) != 2:
+        sys.exit("mutants: could not read SIM_RUN and UNIT_TESTS from the Makefile\n" + result.stderr)
+    return lines[0], lines[1]
+
+
+def unit_specs(text):
+    """name:filelist:top[:options] as dv/run_tests.sh reads them, options split at commas."""
+    specs = {}
+    for spec in text.split():
+        name, flist, top, *rest = spec.split(":", 3)
+        specs[name] = (flist, top, [o for o in rest[0].split(",") if o] if rest else [])
+    return specs
+
+
 def run(args):
     rows = read_table()
-    specs = {}
-    with open(os.path.join(ROOT, "Makefile")) as handle:
-        for name, flist, top in re.findall(r"^\s+(\w+):(\S+\.f):(\w+)", handle.read(), re.M):
-            specs[name] = (flist, top)
+    sim_run = os.environ.get("SIM_RUN", "")
+    unit_tests = args.unit_tests
+    if not sim_run or unit_tests is None:
+        make_sim_run, make_unit_tests = make_settings()
+        sim_run = sim_run or make_sim_run
+        unit_tests = make_unit_tests if unit_tests is None else unit_tests
+    sim = sim_run.split()
+    specs = unit_specs(unit_tests)
     enabled = set(os.environ.get("MUTANT_UNITS", " ".join(UNITS)).split())
     known = set(os.environ.get("MUTANT_KNOWN_ISSUES", "").split())
     rows = [r for r in rows if r["unit"] in enabled and (not args.ids or r["id"] in args.ids)]
@@ -187,11 +216,18 @@ def run(args):
     if missing:
         print("mutants: ids not in the table or their unit not enabled: " + " ".join(sorted(missing)))
         return 1
+    unknown = sorted({r["test"] for r in rows} - set(specs))
+    if unknown:
+        print("mutants: tests not among the unit tests: " + " ".join(unknown))
+        return 1
+    if not sim:
+        print("mutants: no simulator command")
+        return 1
     os.makedirs(args.build, exist_ok=True)
     bad = 0
     known_left = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, verdict in pool.map(lambda r: run_one(r, args.build, specs), rows):
+        for row, verdict in pool.map(lambda r: run_one(r, args.build, specs, sim), rows):
             proof = os.path.join(ROOT, "dv", "mutants", "eqy", row["id"] + ".eqy")
             waived = verdict == "survived" and row["waiver"]
             listed = verdict == "survived" and not waived and row["id"] in known
@@ -217,14 +253,17 @@ def main():
     one.add_argument("--unit", required=True, choices=sorted(UNITS))
     one.add_argument("--count", type=int, default=3)
     one.add_argument("--seed", type=int, default=1)
+    one.add_argument("--file", help="draw from this one file of the unit")
+    one.add_argument("--control", type=int,
+                     help="control lines in the draw (default: half, rounded up); the rest are data lines")
     two = sub.add_parser("run")
     two.add_argument("--build", default="build/mutants")
     two.add_argument("--jobs", type=int, default=4)
+    two.add_argument("--unit-tests", help="unit-test specs as in make test (default: the Makefile's UNIT_TESTS)")
     two.add_argument("ids", nargs="*", help="mutant ids (default: every row)")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args)
-        return 0
+        return draw(args)
     return run(args)
 
 

@@ -172,6 +172,8 @@ def run_one(row, build, test_specs, sim):
                                 capture_output=True, text=True, timeout=900)
     except subprocess.TimeoutExpired:
         return row, "wall-clock time-out (no kill)"
+    with open(os.path.join(work, "test.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
     passed = result.returncode == 0 and re.search(r"^TEST PASSED", result.stdout, re.M)
     return row, "survived" if passed else "killed"
 

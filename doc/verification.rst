@@ -997,13 +997,21 @@ copy of ``rtl/`` and ``dv/`` in the build folder and runs the unit test named
 in its row, so the product never carries one. A row gives the file, the line,
 the old and the new text and the test. A mutant is killed when its test fails,
 and the testbench's cycle watchdog counts as a failure. A build error or a
-wall-clock time-out does not. The unit tests run here without the random
-initial state that ``make test`` gives them.
+wall-clock time-out does not. The test output of each row is kept as
+``test.log`` in its folder under ``build/mutants``.
+
+Each row runs its unit test with the same options as ``make test``, so the
+unit starts from the same random initial state. The script takes the specs
+from ``UNIT_TESTS`` in the Makefile. ``make mutants`` passes them in, and a
+run on its own asks make for them, so the two cannot drift apart.
 
 ``mutants.py draw`` picks the lines of one unit with ``shuf`` and a seed, and
 applies one operator from a fixed list to each (comparisons, ``&&`` and
 ``||``, ``+`` and ``-``, single-bit constants, ``!`` and ``~``). Half of each
 draw, rounded up, comes from lines that the script counts as control logic.
+``--file`` limits a draw to one file of the unit, and ``--control`` sets how
+many of its lines are control lines, which lets a later draw lean to data logic
+when the table as a whole leans to control.
 The table is committed before its new rows are run, and later draws only add
 rows. A row leaves the table only when it does not build or its line is gone,
 and a row whose line has moved is found again by its text. A survivor gets a
@@ -1012,16 +1020,15 @@ equivalent (``dv/mutants/eqy/README.rst``). At most two rows may be waived over
 the whole table, each with its reason in the row.
 
 ``make mutants`` runs every row and then every eqy job. Chosen rows can be run
-on their own, for example ``python3 dv/mutants/mutants.py run M40 M43`` with
-``SIM_RUN`` set as in the Makefile.
+on their own, for example ``python3 dv/mutants/mutants.py run M40 M43``.
 
 =========== ======== ====================================== ========= ====================
 Rows        Killed   Proved equivalent                      Waived    Make target
 =========== ======== ====================================== ========= ====================
-44          39       4 (M06, M08, M28 and M43)              1 (M30)   ``make mutants``
+47          40       6 (M06, M08, M28, M43, M49 and M50)    1 (M30)   ``make mutants``
 =========== ======== ====================================== ========= ====================
 
-The latest draw added M40 to M47 for the RTL of iterative detection: three
+An earlier draw added M40 to M47 for the RTL of iterative detection: three
 rows in the a-priori path, one in the input buffer with its drain allowance
 and window, one each in the LLR unit and the rotation, and two in the engine.
 M40 survived at first. It sets the a-priori intake's started flag in reset,
@@ -1030,3 +1037,20 @@ and the unit test did not check that flag while reset was asserted. The test
 path to stay low in reset, which the mutant breaks. M43 resets a flag of the
 channel intake that is written on entry to its only reading state, and its eqy
 job proves it equivalent.
+
+The latest draw added M48 to M50 in the engine package
+(``rtl/dsd_engine_pkg.sv``), which holds the functions of the engine's datapath
+and decisions and now belongs to the engine's pool. It took one control line
+and two data lines, because the earlier draws leaned to control::
+
+    python3 dv/mutants/mutants.py draw --unit engine --file rtl/dsd_engine_pkg.sv \
+        --count 3 --control 1 --seed 1
+
+The table now holds 32 control rows and 15 data rows. M48 keeps the nearest
+point's I bit where a prior is non-zero when the a-priori point is formed, and
+the engine test fails on the labels of iterative REs. M49 clamps the metric sum
+at ``METRIC_MAX`` also when it equals ``METRIC_MAX``, and M50 widens an operand
+cast in the order term's square. Neither changes a result, and eqy jobs prove
+both functions equivalent (``dv/mutants/eqy/README.rst``). Every row kept its
+result when the unit tests started from the random initial state of ``make
+test``.

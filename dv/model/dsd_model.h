@@ -542,9 +542,16 @@ class JobModel {
   // whose beats the block dropped; returns the jobs completed, or -1 when
   // fewer than `ran` had completed
   int discard_input(int ran);
-  // CTRL.ABORT while job takes input: every job from it on is aborted, and on the
-  // a-priori stream only a packet that has started is drained
+  // CTRL.ABORT in this cycle, after its beats, with `job` the job taking input.
+  // Each stream drains a packet of the job that has started to its TLAST and
+  // leaves one that has not for a later job. A job that has no more than a
+  // start beat a stream, which the block may hold before its input starts,
+  // waits for abort_done, which tells whether it was in the table.
   void abort_input(int job);
+  // The abort has ended: jobs up to `next` - 1 were in the table and are aborted,
+  // those behind the running one without input. Returns 0, or -1 when no abort
+  // is open or the running job took input but `next` leaves it out of the table.
+  int abort_done(int next);
   int run();
   int jobs() const { return int(jobs_.size()); }
   const JobResult& result(int job) const { return jobs_.at(size_t(job)).result; }
@@ -571,8 +578,9 @@ class JobModel {
     size_t apri_judged = std::numeric_limits<size_t>::max();
     bool own_started[2] = {};  // channel and samples
     bool aborted = false;
-    bool abort_here = false;  // the abort came while this job took input
-    size_t abort_apri = 0;
+    bool abort_here = false;  // the abort came while this job was the running one
+    size_t abort_at[3] = {};  // beats pushed on each stream up to the abort
+    bool abort_started = false;  // its input had started with held start beats alone
     JobResult result;
   };
   struct Parse;
@@ -584,6 +592,9 @@ class JobModel {
   bool dropped_by_job_before(const Job& job, int stream, size_t pos) const;
   void settle(bool input_running);
   bool cut_on_held_beat(Job& job, bool was_running, bool input_running);
+  bool took_before_abort(const Job& job) const;
+  bool drains_in_abort(const Job& job) const;
+  bool waits_for_abort(const Job& job) const;
 
   int ill_cond_ = 0x10;
   int input_timeout_ = 0x10000;
@@ -597,6 +608,8 @@ class JobModel {
   size_t rx_pos_ = 0;
   size_t apri_pos_ = 0;
   int completed_ = 0;
+  bool abort_open_ = false;  // CTRL.ABORT seen, abort_done not yet
+  int abort_job_ = -1;       // the job taking input when it came
 
   // Time-out and drain allowance, kept by cycle()
   uint64_t cycles_ = 0;

@@ -232,6 +232,10 @@ int dsd_model_drain(int stream) { return stream >= 0 && stream < 3 ? int(job_mod
 
 void dsd_model_abort_input(int job) { job_model().abort_input(job); }
 
+int dsd_model_abort_done(int next) { return job_model().abort_done(next); }
+
+int dsd_model_running() { return job_model().running(); }
+
 int dsd_model_run() { return job_model().run(); }
 
 int dsd_model_discard_input(int ran) { return job_model().discard_input(ran); }

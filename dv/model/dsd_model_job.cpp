@@ -124,7 +124,9 @@ struct JobModel::ApriParse {
   bool timeout = false;
   bool cut = false;  // the job's input ended on another stream
   bool cut_by_start = false;
-  bool cut_by_abort = false;
+  bool cut_by_abort = false;  // the abort came before the job's own packet
+  size_t drain_from = 0;      // beats drained after the abort count as the job's own
+  int drained = 0;
   int dropped = 0;
   std::vector<int> clamped;
 };
@@ -140,6 +142,9 @@ struct JobModel::Parse {
   bool timeout = false;
   bool cut = false;  // the job's input ended on another stream
   bool cut_by_start = false;
+  bool cut_by_abort = false;
+  size_t drain_from = 0;
+  int drained = 0;
   int stale = 0;
   std::vector<size_t> stale_at;  // start beats of the stale packets
 };
@@ -213,12 +218,80 @@ void JobModel::input_timeout(int job) {
   j.timeout_apri = apri_.size();
 }
 
+// A write of CTRL.ABORT while an abort runs is ignored
 void JobModel::abort_input(int job) {
-  if (job < completed_ || job >= int(jobs_.size())) return;
-  for (size_t n = size_t(job); n < jobs_.size(); n++) jobs_[n].aborted = true;
+  if (abort_open_ || job < completed_) return;
+  abort_open_ = true;
+  abort_job_ = job;
+  if (job >= int(jobs_.size())) return;
   Job& j = jobs_[size_t(job)];
+  j.aborted = true;
   j.abort_here = true;
-  j.abort_apri = apri_.size();
+  j.abort_at[kStreamChan] = chan_.size();
+  j.abort_at[kStreamRx] = rx_.size();
+  j.abort_at[kStreamApri] = apri_.size();
+}
+
+int JobModel::abort_done(int next) {
+  if (!abort_open_) return -1;
+  abort_open_ = false;
+  const int job = abort_job_;
+  abort_job_ = -1;
+  if (job >= int(jobs_.size())) return next > job ? -1 : 0;
+  Job& running = jobs_[size_t(job)];
+  if (next > job) {
+    for (int n = job + 1; n < next && n < int(jobs_.size()); n++) jobs_[size_t(n)].aborted = true;
+    // A job in the table whose input had started drains its packets in the
+    // abort, so beats behind a held start beat of its own show that it took it
+    if (completed_ == job && !took_before_abort(running)) {
+      const size_t starts[3] = {chan_pos_, rx_pos_, apri_pos_};
+      const size_t sizes[3] = {chan_.size(), rx_.size(), apri_.size()};
+      for (int s = 0; s < 3; s++) {
+        const std::vector<StreamBeat>& q = s == kStreamChan ? chan_ : s == kStreamRx ? rx_ : apri_;
+        size_t pos = starts[s];
+        while (pos < running.abort_at[s] && !start_bit(q[pos])) pos++;
+        if (pos >= running.abort_at[s] || sizes[s] <= running.abort_at[s]) continue;
+        if (s == kStreamApri && !running.cfg.apri) continue;
+        if (s == kStreamChan && !header_bit(q[pos])) continue;
+        running.abort_started |= seq_delta(beat_seq(s, pos), running.cfg.seq) == 0;
+      }
+    }
+    return 0;
+  }
+
+  // The job was not in the table, so what it had was at most held start beats
+  if (completed_ > job || took_before_abort(running)) return -1;
+  running.aborted = false;
+  running.abort_here = false;
+  timer_job_ = -1;
+  return 0;
+}
+
+// Beats pushed before the abort from where the running job's input starts,
+// more than one start beat a stream. The block may hold one start beat for a
+// job whose input has not started, and it goes on dropping a stale packet
+// while no job takes input, so beats without a start bit ahead of the first
+// start beat prove nothing either.
+bool JobModel::took_before_abort(const Job& job) const {
+  if (!job.abort_here || completed_ >= int(jobs_.size()) || &job != &jobs_[size_t(completed_)]) return false;
+  const size_t starts[3] = {chan_pos_, rx_pos_, apri_pos_};
+  for (int s = 0; s < 3; s++) {
+    const std::vector<StreamBeat>& q = s == kStreamChan ? chan_ : s == kStreamRx ? rx_ : apri_;
+    size_t pos = starts[s];
+    while (pos < job.abort_at[s] && !start_bit(q[pos])) pos++;
+    if (job.abort_at[s] > pos + 1) return true;
+  }
+  return false;
+}
+
+bool JobModel::drains_in_abort(const Job& job) const {
+  return job.aborted && job.abort_here && (job.abort_started || took_before_abort(job));
+}
+
+// A job with no more than held start beats when the abort came may have been
+// outside the table, so it waits until the abort has ended
+bool JobModel::waits_for_abort(const Job& job) const {
+  return abort_open_ && job.abort_here && !took_before_abort(job);
 }
 
 // Number carried by a start beat
@@ -247,21 +320,27 @@ bool JobModel::parse_apri(const Job& job, size_t start, ApriParse& out) const {
   const size_t no_limit = std::numeric_limits<size_t>::max();
   const size_t timeout_at = job.timed_out ? job.timeout_apri : no_limit;
   const size_t cut_at = job.cut ? job.cut_pos[kStreamApri] : no_limit;
-  size_t limit = std::min(timeout_at, cut_at);
+  const size_t limit = std::min(timeout_at, cut_at);
+  out = ApriParse();
+  if (waits_for_abort(job)) return false;
   // No start beat is judged after the abort, so a packet that has not started stays for a later job
-  if (job.aborted) limit = job.abort_here ? std::min(limit, job.abort_apri) : start;
+  const bool drains = drains_in_abort(job);
+  if (job.aborted && !drains) {
+    out.end = start;
+    return true;
+  }
+  const size_t abort_at = drains ? job.abort_at[kStreamApri] : no_limit;
   const int per_re = llrs_per_re(job.cfg);
   const size_t res = size_t(std::max(job.cfg.sym_count, 0)) * size_t(std::max(job.cfg.prb_count, 0)) *
                      size_t(kGroupsPerPrb * kGroupRes);
   const size_t llrs = keep ? res * size_t(per_re) : 0;
   const size_t expected = (llrs + 15) / 16;
-  out = ApriParse();
   out.expected = int(expected);
   size_t pos = start;
   auto at_limit = [&] {
     out.timeout = pos >= timeout_at;
     out.cut = !out.timeout && pos >= cut_at;
-    out.cut_by_abort = !out.timeout && !out.cut;
+    out.cut_by_abort = !out.timeout && !out.cut && out.drained == 0;
     out.end = pos;
     return true;
   };
@@ -269,7 +348,7 @@ bool JobModel::parse_apri(const Job& job, size_t start, ApriParse& out) const {
   // Judge start beats until the job's own packet; other beats are dropped silently
   const size_t judged = job.cfg.apri ? q.size() : std::min(q.size(), job.apri_judged);
   while (true) {
-    if (pos >= limit) return at_limit();
+    if (pos >= std::min(limit, abort_at)) return at_limit();
     if (pos >= judged) {
       if (!job.cfg.apri) {
         out.end = pos;
@@ -295,7 +374,7 @@ bool JobModel::parse_apri(const Job& job, size_t start, ApriParse& out) const {
     pos++;
     bool ended = beat.last;
     while (!ended) {
-      if (pos >= limit || pos >= judged || start_bit(q[pos])) break;
+      if (pos >= std::min(limit, abort_at) || pos >= judged || start_bit(q[pos])) break;
       ended = q[pos].last;
       pos++;
     }
@@ -306,21 +385,28 @@ bool JobModel::parse_apri(const Job& job, size_t start, ApriParse& out) const {
   out.first = pos;
   size_t taken = 0;
   while (true) {
-    if (pos >= limit) {
-      bool by_abort = job.abort_here && pos >= job.abort_apri && pos < timeout_at && pos < cut_at;
-      if (!by_abort) return at_limit();
-      // Drained to TLAST after the abort, and no longer kept
-      while (true) {
-        if (pos >= q.size()) return false;
-        if (start_bit(q[pos])) break;
-        if (q[pos++].last) break;
-      }
-      out.cut_by_abort = true;
-      out.end = pos;
-      return true;
-    }
+    if (pos >= limit) return at_limit();
     if (pos >= q.size()) return false;
     const StreamBeat& beat = q[pos];
+
+    // Drained to TLAST after the abort and no longer kept. A start bit ends
+    // the drain and is left to a later job.
+    if (pos >= abort_at) {
+      if (out.drained == 0) out.drain_from = pos;
+      if (start_bit(beat)) {
+        out.length_error = keep;
+        out.cut_by_start = true;
+        out.end = pos;
+        return true;
+      }
+      out.drained++;
+      pos++;
+      if (beat.last) {
+        out.end = pos;
+        return true;
+      }
+      continue;
+    }
     if (pos > out.first && start_bit(beat)) {
       // the beat that cuts the packet is judged by this job
       out.length_error = keep;
@@ -364,19 +450,30 @@ bool JobModel::parse_stream(const Job& job, bool is_chan, size_t start, Parse& o
   const size_t expected = units * (is_chan ? kBeatsPerPrb : kGroupsPerPrb * kGroupRes);
   out = Parse();
   out.expected = int(expected);
+  if (waits_for_abort(job)) return false;
+  const bool drains = drains_in_abort(job);
+  if (job.aborted && !drains) {
+    out.end = start;
+    return true;
+  }
+  // After the abort no start beat is judged and a stale packet is cut, while
+  // the job's own packet, once started, drains to its TLAST
+  const size_t abort_at = drains ? job.abort_at[stream] : no_limit;
   size_t pos = start;
   auto at_limit = [&] {
     out.timeout = pos >= timeout_at;
-    out.cut = !out.timeout;
+    out.cut = !out.timeout && pos < abort_at;
+    out.cut_by_abort = !out.timeout && !out.cut;
     out.end = pos;
     return true;
   };
 
   // Drops beats up to TLAST or up to the next start bit; false when undecided
   bool hit_limit = false;
+  size_t drop_limit = std::min(limit, abort_at);
   auto drop_rest = [&](bool ended) {
     while (!ended) {
-      if (pos >= limit) {
+      if (pos >= drop_limit) {
         hit_limit = true;
         return true;
       }
@@ -391,7 +488,7 @@ bool JobModel::parse_stream(const Job& job, bool is_chan, size_t start, Parse& o
   // Find the job's own packet
   bool seq_known = true;
   while (true) {
-    if (pos >= limit) return at_limit();
+    if (pos >= std::min(limit, abort_at)) return at_limit();
     if (pos >= q.size()) return false;
     const StreamBeat& beat = q[pos];
     if (!start_bit(beat)) {
@@ -425,10 +522,33 @@ bool JobModel::parse_stream(const Job& job, bool is_chan, size_t start, Parse& o
   // Take it
   out.started = true;
   out.first = pos;
+  drop_limit = limit;
   size_t taken = 0;
   while (true) {
-    if (pos >= limit) return at_limit();
+    if (pos >= limit) {
+      at_limit();
+      out.cut_by_abort = false;
+      return true;
+    }
     if (pos >= q.size()) return false;
+
+    // Drained after the abort: every beat counts as the job's own and none
+    // carries data. A start bit ends the drain and is left to a later job.
+    if (pos >= abort_at) {
+      if (out.drained == 0) out.drain_from = pos;
+      if (start_bit(q[pos])) {
+        out.length_error = true;
+        out.cut_by_start = true;
+        out.end = pos;
+        return true;
+      }
+      out.drained++;
+      if (q[pos++].last) {
+        out.end = pos;
+        return true;
+      }
+      continue;
+    }
 
     // A start bit ends surplus beats too. With SYM_COUNT or PRB_COUNT of 0
     // every beat of the packet is surplus.
@@ -783,6 +903,8 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx, const Ap
 int JobModel::run() {
   while (completed_ < int(jobs_.size())) {
     Job& job = jobs_[size_t(completed_)];
+    // An aborted job that had not taken input when the abort came takes none
+    const bool no_input = job.aborted && !drains_in_abort(job);
     Parse chan;
     Parse rx;
     ApriParse apri;
@@ -829,15 +951,21 @@ int JobModel::run() {
     job.own_started[kStreamChan] = chan.started;
     job.own_started[kStreamRx] = rx.started;
 
+    if (no_input) {
+      completed_++;
+      continue;
+    }
+
     // Drain allowance: a stream whose own packet started is cleared, and one
-    // that ended before the expected length adds the beats still missing
-    const bool ends[3] = {chan.timeout || chan.cut || chan.framing_error || chan.cut_by_start,
-                          rx.timeout || rx.cut || rx.framing_error || rx.cut_by_start,
+    // that ended before the expected length adds the beats still missing.
+    // Beats drained after an abort count as the job's own.
+    const bool ends[3] = {chan.timeout || chan.cut || chan.framing_error || chan.cut_by_start || chan.cut_by_abort,
+                          rx.timeout || rx.cut || rx.framing_error || rx.cut_by_start || rx.cut_by_abort,
                           apri.timeout || apri.cut || apri.framing_error || apri.cut_by_start || apri.cut_by_abort};
     const bool started[3] = {chan.started, rx.started, apri.started && job.cfg.apri};
     // A rejected descriptor's a-priori packet is drained whole, and its length
     // counts from the raw fields with NS above 4 taken as 4
-    int apri_missing = apri.expected - apri.kept;
+    int apri_missing = apri.expected - apri.kept - apri.drained;
     if (job.cfg.reject && job.cfg.apri) {
       uint64_t llrs = uint64_t(std::max(job.cfg.sym_count, 0)) * uint64_t(std::max(job.cfg.prb_count, 0)) *
                       uint64_t(kGroupsPerPrb * kGroupRes);
@@ -846,7 +974,8 @@ int JobModel::run() {
       int64_t taken = apri.started ? int64_t(apri.end - apri.first) : 0;
       apri_missing = int(std::max<int64_t>(0, int64_t((llrs * uint64_t(bits) + 15) / 16) - taken));
     }
-    const int missing[3] = {chan.expected - chan.received, rx.expected - rx.received, apri_missing};
+    const int missing[3] = {chan.expected - chan.received - chan.drained, rx.expected - rx.received - rx.drained,
+                            apri_missing};
     for (int s = 0; s < 3; s++) {
       if (started[s]) drain_[s] = 0;
       if (ends[s] && missing[s] > 0) drain_[s] = uint32_t(std::min<uint64_t>(kDrainMax, uint64_t(drain_[s]) + uint64_t(missing[s])));
@@ -936,8 +1065,12 @@ int JobModel::cycle(bool ready_chan, bool ready_rx, bool ready_apri, bool counti
     const bool started[3] = {chan.started, rx.started, apri.started};
     const size_t first[3] = {chan.first, rx.first, apri.first};
     const size_t taken[3] = {size_t(chan.received), size_t(rx.received), size_t(apri.kept)};
+    const size_t drain_from[3] = {chan.drain_from, rx.drain_from, apri.drain_from};
+    const size_t drained[3] = {size_t(chan.drained), size_t(rx.drained), size_t(apri.drained)};
     const size_t end[3] = {chan.end, rx.end, apri.end};
     const bool owes[3] = {!decided[kStreamChan], !decided[kStreamRx], job.cfg.apri && !decided[kStreamApri]};
+    // No job takes input once the running job's drains after an abort have ended
+    const bool stopped = abort_open_ && (completed_ > abort_job_ || waits_for_abort(job));
 
     // A job that has just begun takes a held start beat of its own packet
     if (timer_job_ != completed_) {
@@ -951,10 +1084,12 @@ int JobModel::cycle(bool ready_chan, bool ready_rx, bool ready_apri, bool counti
     bool taken_any = false;
     bool covered = false;
     bool idle = false;
-    for (int s = 0; s < 3; s++) {
+    for (int s = 0; s < 3 && !stopped; s++) {
       bool taken_here = false;
       for (size_t p = std::max(seen_[s], start[s]); p < sizes[s]; p++) {
-        if (started[s] && p >= first[s] && p < first[s] + taken[s]) {
+        const bool own = p >= first[s] && p < first[s] + taken[s];
+        const bool own_drained = p >= drain_from[s] && p < drain_from[s] + drained[s];
+        if (started[s] && (own || own_drained)) {
           taken_here = true;
           if (p == first[s]) drain_[s] = 0;
           continue;
@@ -968,7 +1103,7 @@ int JobModel::cycle(bool ready_chan, bool ready_rx, bool ready_apri, bool counti
       taken_any |= taken_here;
       idle |= owes[s] && ready[s] && !taken_here;
     }
-    if (!counting || taken_any) {
+    if (!counting || taken_any || stopped) {
       timer_ = 0;
     } else if (idle && !covered) {
       timer_++;

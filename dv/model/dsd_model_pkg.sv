@@ -133,10 +133,15 @@ package dsd_model_pkg;
   );
   // Drain allowance of the channel (0), sample (1) or a-priori (2) stream
   import "DPI-C" function int dsd_model_drain(input int stream);
-  // CTRL.ABORT while job takes input, after the beats of that cycle are pushed. Every job
-  // from it on is aborted. Only the a-priori stream follows the abort: a started packet is
-  // drained, and one that has not started is left for a later job to drop as stale.
+  // CTRL.ABORT in this cycle, after its beats are pushed, with job the one taking input
+  // (dsd_model_running). On every stream a packet of that job that has started is drained
+  // to its TLAST, and one that has not is left for a later job to drop as stale.
   import "DPI-C" function void dsd_model_abort_input(input int job);
+  // The abort has ended, before CTRL.ENABLE is written 1: jobs up to next - 1 were in the
+  // table. Returns 0, or -1 when it contradicts the input the model saw.
+  import "DPI-C" function int dsd_model_abort_done(input int next);
+  // The job taking input as the cycles so far give it
+  import "DPI-C" function int dsd_model_running();
   import "DPI-C" function int dsd_model_run();
   // Drops every beat pushed so far that the first `ran` jobs did not take, as the block
   // does after a failed status write, and takes back the completion of later jobs;

@@ -489,6 +489,7 @@ module tb_dsd_model;
         dsd_model_push_apri(data, beat == 1, beat == 0 ? {16'h0300 + 16'(job), 1'b1} : 17'd0);
       end
     end
+    expect_equal(dsd_model_abort_done(2), 0, "end of the abort with job 1 in the table");
     expect_equal(dsd_model_run(), 3, "iterative, aborted and plain jobs completed");
     expect_equal(dsd_model_job_status(0, status), 1 << STATUS_OK, "iterative job OK");
     expect_equal(dsd_model_out_beats(0), 2, "24 extrinsic LLRs in two beats");

@@ -948,6 +948,8 @@ void test_abort(std::mt19937& rng) {
     push_apri(m, std::vector<StreamBeat>(packet.begin(), packet.begin() + 2));
     m.abort_input(0);
     push_apri(m, std::vector<StreamBeat>(packet.begin() + 2, packet.end()));
+    check(m.abort_done(2) == 0, "abort with a started a-priori packet: end of the abort refused");
+    check(m.run() == 2 && m.drain(kStreamApri) == 0, "abort: a packet drained to its TLAST adds to the allowance");
     push_chan_rx(m, in_later);
     push(m, after);
     push_chan_rx(m, in_after);
@@ -968,6 +970,7 @@ void test_abort(std::mt19937& rng) {
     push(m, j);
     push_chan_rx(m, in);
     m.abort_input(0);
+    check(m.abort_done(1) == 0, "abort before the a-priori packet: end of the abort refused");
     push(m, after);
     push_chan_rx(m, in_after);
     push_apri(m, packet);

@@ -1415,6 +1415,216 @@ void test_timeout_rule(std::mt19937& rng) {
   }
 }
 
+
+// An abort on the channel and sample streams: the running job drains a packet
+// that has started to its TLAST, and those beats count as its own, while a
+// packet that has not started is left to a later job and its expected length
+// joins the allowance. Jobs behind it in the table take no input and add
+// nothing, and no time-out counts between the drains and the restart.
+void test_abort_input(std::mt19937& rng) {
+  const int timeout = 100;
+  Desc ds[3];
+  Stimulus ss[3];
+  for (int j = 0; j < 3; j++) {
+    ds[j].prb_count = 2;
+    ds[j].seq = 40 + j;
+    ss[j] = make_job(ds[j], rng, 1000, 0.0, 50);
+  }
+  const int chan_len = 2 * kBeatsPerPrb;
+  const int rx_len = 24;
+
+  // Both packets started: the rest is drained to TLAST and adds nothing. Job
+  // 1 was in the table, so job 2 drops its packets as stale and idle.
+  {
+    JobModel m;
+    m.config(0x10, timeout);
+    for (const Desc& d : ds) feed(m, d);
+    Ports ports;
+    ports.send(kStreamChan, std::vector<StreamBeat>(ss[0].chan.begin(), ss[0].chan.begin() + 12));
+    ports.send(kStreamRx, std::vector<StreamBeat>(ss[0].rx.begin(), ss[0].rx.begin() + 10));
+    ports.run(m, 15);
+    m.abort_input(m.running());
+    ports.send(kStreamChan, std::vector<StreamBeat>(ss[0].chan.begin() + 12, ss[0].chan.end()), 40);
+    ports.send(kStreamRx, std::vector<StreamBeat>(ss[0].rx.begin() + 10, ss[0].rx.end()), 40);
+    ports.run(m, 40 + chan_len);
+    check(ports.expired.empty() && m.running() == 1, "abort, started: job 0 not ended after its drains");
+    check(m.drain(kStreamChan) == 0 && m.drain(kStreamRx) == 0,
+          "abort, started: allowance " + std::to_string(m.drain(kStreamChan)) + " and " +
+              std::to_string(m.drain(kStreamRx)) + " after packets drained to TLAST");
+    ports.run(m, 3 * timeout);
+    check(ports.expired.empty() && m.timer() == 0, "abort, started: the count ran before the restart");
+    check(m.abort_done(2) == 0, "abort, started: end of the abort refused");
+    for (int j : {1, 2}) {
+      ports.send(kStreamChan, ss[j].chan);
+      ports.send(kStreamRx, ss[j].rx);
+    }
+    ports.run(m, rx_len);
+    check(m.running() == 2 && m.timer() == rx_len, "abort, started: job 2 counted " +
+                                                         std::to_string(m.timer()) + " cycles over job 1's packets");
+    ports.drain(m, 10);
+    check(ports.expired.empty() && m.run() == 3, "abort, started: jobs not completed");
+    check(m.result(0).aborted && m.result(1).aborted && !m.result(2).aborted, "abort, started: aborted jobs");
+    check((m.result(0).code_mask >> kAborted) & 1, "abort, started: job 0 may report ABORTED");
+    check(m.result(1).output_res == uint32_t(ds[1].res()) && m.result(1).erased_res == uint32_t(ds[1].res()),
+          "abort, started: job 1 took input");
+    check_stale(m.result(2), 2, 2, "abort, started: job 2");
+    check_packet(m.result(2), ds[2], ss[2], std::vector<bool>(size_t(ds[2].res()), false), kOk,
+                 "abort, started: job 2", true);
+  }
+
+  // The drain stops at the time-out: the beats drained count as the job's
+  // own and restart the count, and what is still missing joins the allowance
+  {
+    JobModel m;
+    m.config(0x10, timeout);
+    feed(m, ds[0]);
+    feed(m, ds[1]);
+    Ports ports;
+    ports.send(kStreamChan, ss[0].chan);
+    ports.send(kStreamRx, std::vector<StreamBeat>(ss[0].rx.begin(), ss[0].rx.begin() + 10));
+    ports.run(m, 12);
+    m.abort_input(m.running());
+    ports.send(kStreamRx, std::vector<StreamBeat>(ss[0].rx.begin() + 10, ss[0].rx.begin() + 14), 20);
+    ports.run(m, 20 + 4 + timeout + 5);
+    check(ports.expired.size() == 1 && ports.expired[0].first == 0 &&
+              ports.expired[0].second == ports.last_taken[kStreamRx] + uint64_t(timeout),
+          "abort, time-out in the drain: not timed out after the last drained beat");
+    check(m.drain(kStreamRx) == uint32_t(rx_len - 14),
+          "abort, time-out in the drain: allowance " + std::to_string(m.drain(kStreamRx)) + ", expected 10");
+    check(m.abort_done(1) == 0, "abort, time-out in the drain: end of the abort refused");
+    check(m.run() == 1 && ((m.result(0).code_mask >> kAborted) & 1), "abort, time-out in the drain: job 0");
+  }
+
+  // The sample packet had not started: job 0 ends at the abort, the allowance
+  // takes its 24 beats, and job 1 holds its count over them
+  {
+    JobModel m;
+    m.config(0x10, timeout);
+    feed(m, ds[0]);
+    feed(m, ds[1]);
+    Ports ports;
+    ports.send(kStreamChan, ss[0].chan);
+    ports.run(m, chan_len + 2);
+    m.abort_input(m.running());
+    ports.run(m, 1);
+    check(m.running() == 1 && m.drain(kStreamRx) == uint32_t(rx_len) && m.drain(kStreamChan) == 0,
+          "abort before the samples: allowance " + std::to_string(m.drain(kStreamRx)) + ", expected 24");
+    check(m.abort_done(1) == 0, "abort before the samples: end of the abort refused");
+    ports.send(kStreamRx, ss[0].rx);
+    ports.run(m, rx_len);
+    check(m.timer() == 0 && m.drain(kStreamRx) == 0, "abort before the samples: job 1 counted " +
+                                                         std::to_string(m.timer()) + " over the late packet");
+    ports.send(kStreamChan, ss[1].chan);
+    ports.send(kStreamRx, ss[1].rx);
+    ports.drain(m, 10);
+    check(ports.expired.empty() && m.run() == 2 && m.result(1).code == kOk, "abort before the samples: job 1");
+    check_stale(m.result(1), 1, 1, "abort before the samples: job 1");
+  }
+
+  // A job that had taken nothing may have been outside the table: it waits
+  // for the end of the abort, and runs as usual when it was not aborted
+  for (bool in_table : {false, true}) {
+    const std::string id = in_table ? "abort before any beat, in the table" : "abort outside the table";
+    JobModel m;
+    m.config(0x10, timeout);
+    feed(m, ds[0]);
+    feed(m, ds[1]);
+    Ports ports;
+    ports.run(m, 5);
+    m.abort_input(m.running());
+    ports.run(m, 2 * timeout);
+    check(ports.expired.empty() && m.running() == 0, id + ": job 0 did not wait");
+    check(m.abort_done(in_table ? 1 : 0) == 0, id + ": end of the abort refused");
+    for (int j : {0, 1}) {
+      ports.send(kStreamChan, ss[j].chan);
+      ports.send(kStreamRx, ss[j].rx);
+    }
+    ports.drain(m, 10);
+    check(ports.expired.empty() && m.run() == 2, id + ": jobs not completed");
+    check(m.result(0).aborted == in_table && m.drain(kStreamChan) == 0 && m.drain(kStreamRx) == 0, id + ": job 0");
+    check_stale(m.result(1), in_table ? 2 : 0, in_table ? 2 : 0, id + ": job 1");
+    check(m.result(1).code == kOk, id + ": job 1 not OK");
+  }
+
+  // Start beats held right behind job 0's packets: job 1 was outside the
+  // table and takes them after the restart, or in the table without its input
+  // started, where job 2 drops them as stale, or in the table with its input
+  // started, where the packets drain after the abort
+  for (int kind = 0; kind < 3; kind++) {
+    const std::string id = kind == 0 ? "held beats, outside the table"
+                                     : (kind == 1 ? "held beats, input not started" : "held beats, input started");
+    JobModel m;
+    m.config(0x10, timeout);
+    for (const Desc& d : ds) feed(m, d);
+    Ports ports;
+    ports.send(kStreamChan, ss[0].chan);
+    ports.send(kStreamRx, ss[0].rx);
+    ports.send(kStreamChan, std::vector<StreamBeat>(ss[1].chan.begin(), ss[1].chan.begin() + 1));
+    ports.send(kStreamRx, std::vector<StreamBeat>(ss[1].rx.begin(), ss[1].rx.begin() + 1));
+    ports.run(m, chan_len + 4);
+    check(m.running() == 1, id + ": job 0 not ended");
+    m.abort_input(m.running());
+    if (kind == 2) {
+      ports.send(kStreamChan, std::vector<StreamBeat>(ss[1].chan.begin() + 1, ss[1].chan.end()));
+      ports.send(kStreamRx, std::vector<StreamBeat>(ss[1].rx.begin() + 1, ss[1].rx.end()));
+    }
+    ports.drain(m, 2 * timeout);
+    check(ports.expired.empty() && m.running() == 1, id + ": job 1 did not wait for the end of the abort");
+    check(m.abort_done(kind == 0 ? 1 : 2) == 0, id + ": end of the abort refused");
+    if (kind != 2) {
+      ports.send(kStreamChan, std::vector<StreamBeat>(ss[1].chan.begin() + 1, ss[1].chan.end()));
+      ports.send(kStreamRx, std::vector<StreamBeat>(ss[1].rx.begin() + 1, ss[1].rx.end()));
+    }
+    ports.send(kStreamChan, ss[2].chan);
+    ports.send(kStreamRx, ss[2].rx);
+    ports.drain(m, 10);
+    check(ports.expired.empty() && m.run() == 3, id + ": jobs not completed");
+    check(m.result(1).aborted == (kind != 0), id + ": job 1");
+    if (kind == 0) check(m.result(1).code == kOk && m.result(1).erased_res == 0, id + ": job 1 not run in full");
+    check_stale(m.result(2), kind == 1 ? 2 : 0, kind == 1 ? 2 : 0, id + ": job 2");
+    check(m.result(2).code == kOk && m.drain(kStreamChan) == 0 && m.drain(kStreamRx) == 0, id + ": job 2");
+  }
+
+  // Job 0 drops a stale sample packet when job 1's channel start beat ends it,
+  // and the block goes on dropping that packet with no job taking input, so
+  // job 1, outside the table at the abort, has only its held start beat
+  {
+    Desc old = ds[0];
+    old.seq = ds[0].seq - 10;
+    Stimulus junk = make_job(old, rng, 1000, 0.0, 50);
+    JobModel m;
+    m.config(0x10, timeout);
+    for (const Desc& d : ds) feed(m, d);
+    Ports ports;
+    ports.send(kStreamRx, junk.rx);
+    ports.send(kStreamChan, std::vector<StreamBeat>(ss[1].chan.begin(), ss[1].chan.begin() + 1), 5);
+    ports.run(m, 12);
+    check(m.running() == 1, "stale packet in the abort: job 0 not ended by the held beat");
+    m.abort_input(m.running());
+    check(m.abort_done(1) == 0, "stale packet in the abort: its rest taken as job 1's input");
+    ports.send(kStreamChan, std::vector<StreamBeat>(ss[1].chan.begin() + 1, ss[1].chan.end()));
+    ports.send(kStreamRx, ss[1].rx);
+    ports.send(kStreamChan, ss[2].chan);
+    ports.send(kStreamRx, ss[2].rx);
+    ports.drain(m, 10);
+    check(m.run() == 3 && m.result(0).code == kFramingError && m.result(1).code == kOk && m.result(2).code == kOk &&
+              !m.result(1).aborted,
+          "stale packet in the abort: codes");
+  }
+
+  // A job that took input cannot have been outside the table
+  {
+    JobModel m;
+    feed(m, ds[0]);
+    Ports ports;
+    ports.send(kStreamChan, std::vector<StreamBeat>(ss[0].chan.begin(), ss[0].chan.begin() + 3));
+    ports.run(m, 5);
+    m.abort_input(m.running());
+    check(m.abort_done(0) == -1, "abort: a job with input left out of the table was accepted");
+    check(m.abort_done(1) == -1, "abort: ended twice");
+  }
+}
+
 }  // namespace
 
 void test_jobs(std::mt19937& rng) {
@@ -1428,6 +1638,7 @@ void test_jobs(std::mt19937& rng) {
   test_discard(rng);
   test_lost_in_a_row(rng);
   test_timeout_rule(rng);
+  test_abort_input(rng);
   std::printf("hard decisions without noise: %d wrong bits, all in REs whose stage 1 reached its limit\n",
               excused_bits);
 }

@@ -125,10 +125,23 @@ interface chapter's rule, with dropped beats counted as idle and the drain
 allowance of each stream. So a stalled stream, a lost TLAST at the end of a
 batch with no job behind it, and a run of lost packets past the window all end
 as INPUT_TIMEOUT in the model by themselves. The model does not count from a
-failed status write until the jobs are sent again, nor in or right after a
-batch with an abort, because the channel and sample streams of the model do not
-follow an abort. Those batches draw no stall, no lost TLAST at their end and no
-lost packets in a row, which only a time-out would end.
+failed status write until the jobs are sent again.
+
+The model follows an abort on every stream as well (the model's README,
+"Abort"). The testbench gives it the cycle of the edge that completes the CTRL
+write with ABORT = 1, seen at the AXI4-Lite ports, and, once ABORT_DONE is
+served and before CTRL.ENABLE is written again, the first run without a status
+write, which is the first that was not in the job table. An abort that the
+block ignored is ended in the same way once CTRL has been read back. So the
+time-out counts in and after batches with an abort like anywhere else, and
+those batches draw stalls and a lost TLAST at their end too. The packets of
+the aborted jobs that had not started are dropped as stale by the jobs after
+the restart, and a stall inside such a packet can time out the job that drops
+it. ``RESULT fuzz_abort`` gives the aborts, the ignored ones, all time-outs
+that the model declared and those in a batch with an abort or the batch right
+after it, and a run of 1,000 jobs or more fails when there is none of the
+last.
+Batches of lost packets in a row still never follow a batch with an abort.
 
 Stale packets are drawn 1, 32,767, 32,768 or 65,527 (SEQ + W + 1) jobs old,
 or at a random age from 2 to 65,500, on both streams, ahead of a job's own
@@ -149,8 +162,9 @@ fault on the a-priori packet, the kind drawn by turn: short at TLAST, long, cut
 by a start bit with the job's own number, a stale copy ahead of it, the packet
 lost, its start bit lost, or its own number made stale. A job whose packet is
 lost waits for a later start beat or for the time-out, so the last three kinds
-are drawn only while the model counts the time-out and never at or behind a
-failed status write. One plain job in five gets a stray a-priori packet of one
+are drawn only where a later job of the batch follows and never at or behind
+a failed status write. The kinds are drawn by turn from the short packet on,
+so that ``fuzz_quick`` meets the short and long packets and the stale copy. One plain job in five gets a stray a-priori packet of one
 to three beats, numbered with the job's own number or stale, and a tenth of the
 malformed iterative descriptors get APRI_SCALE = 0. Stale a-priori packets are
 1, 32,767 or 32,768 jobs old or of a random age from 16 to 65,500. The lowest
@@ -182,8 +196,8 @@ of them ended as FRAMING_ERROR, and the model declared 76 time-outs.
 Some combinations are not drawn, because the testbench could not predict them
 from the stimulus alone. The failed job and the jobs behind it take no fault
 that needs the next job's start bit, and that batch has no newer packet and
-no stall. A lost TLAST at the end of a batch comes without an abort or a
-status-write error in the batch. Outside the batches of lost packets, a job
+no stall. A lost TLAST at the end of a batch comes without a status-write
+error in the batch. Outside the batches of lost packets, a job
 that looks past its own packet for the next start bit (its packet or start bit
 lost, or its own number made stale) is followed by a job whose packet on that
 stream keeps its start beat, so that random faults never lose more than one

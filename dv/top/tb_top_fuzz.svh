@@ -121,12 +121,13 @@ int fuzz_events[string];
 
 // The model follows the block's input cycle by cycle: the job that judges a
 // held start beat ends in that cycle, and it counts the input time-out with
-// the drain allowances from the READYs seen at the ports. The count is off
-// where the model cannot follow the block's running job: after a failed
-// status write until the host has sent the jobs again, and in and right after
-// a batch with an abort, whose cut packets the model does not know.
-bit fuzz_counting = 1;
+// the drain allowances from the READYs seen at the ports, through an abort as
+// well. The count is off after a failed status write until the host has sent
+// the jobs again, because the host cannot see the cycle in which the table
+// emptied.
 bit fuzz_abort_batch = 0;  // the batch before had an abort
+bit fuzz_abort_near = 0;  // this batch or the one before has an abort
+int fuzz_abort_timeouts = 0;
 bit fuzz_write_failed = 0;
 bit fuzz_fetch_failed = 0;
 fuzz_run fuzz_timeout_run = null;
@@ -136,13 +137,23 @@ bit fuzz_chan_open = 0;
 bit fuzz_rx_open = 0;
 bit fuzz_apri_open = 0;
 
+// Register write in progress, for the cycle of CTRL.ABORT
+bit fuzz_aw_taken = 0;
+bit fuzz_w_taken = 0;
+logic [AXIL_ADDR_W-1:0] fuzz_aw_addr;
+logic [AXIL_DATA_W-1:0] fuzz_w_data;
+logic [3:0] fuzz_w_strb;
+
 always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
     fuzz_chan_open = 0;
     fuzz_rx_open = 0;
     fuzz_apri_open = 0;
+    fuzz_aw_taken  = 0;
+    fuzz_w_taken   = 0;
   end else if (fuzz_feed) begin
     int expired;
+    bit abort_now;
     if (fuzz_trace && s_axis_chan_tvalid && s_axis_chan_tready &&
         (s_axis_chan_tuser[0] || s_axis_chan_tlast)) begin
       $display("fuzz %0d: chan beat start %0d last %0d seq %0d", cycle, s_axis_chan_tuser[0],
@@ -170,16 +181,44 @@ always @(posedge clk or negedge rst_n) begin
       dsd_model_pkg::dsd_model_push_apri(s_axis_apri_tdata, s_axis_apri_tlast, s_axis_apri_tuser);
       fuzz_apri_open = !s_axis_apri_tlast;
     end
+
+    // The abort starts at the edge that completes the CTRL write, after the beats taken there
+    if (s_axil_awvalid && s_axil_awready) begin
+      fuzz_aw_taken = 1;
+      fuzz_aw_addr  = s_axil_awaddr;
+    end
+    if (s_axil_wvalid && s_axil_wready) begin
+      fuzz_w_taken = 1;
+      fuzz_w_data  = s_axil_wdata;
+      fuzz_w_strb  = s_axil_wstrb;
+    end
+    abort_now = 0;
+    if (fuzz_aw_taken && fuzz_w_taken) begin
+      abort_now = fuzz_aw_addr[11:2] == REG_CTRL[11:2] && fuzz_w_strb[0] && fuzz_w_data[1];
+      fuzz_aw_taken = 0;
+      fuzz_w_taken = 0;
+    end
+    if (abort_now) begin
+      dsd_model_pkg::dsd_model_abort_input(dsd_model_pkg::dsd_model_running());
+      if (fuzz_trace) begin
+        $display("fuzz %0d: model abort at run %0d", cycle, dsd_model_pkg::dsd_model_running());
+      end
+    end
+
     if (m_axi_rvalid && m_axi_rready && m_axi_rresp[1]) fuzz_fetch_failed = 1;
     if (m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) begin
       if (fuzz_fetch_failed && !fuzz_write_failed) fuzz_steps::fuzz_note("fetch_then_write_error");
       fuzz_write_failed = 1;
     end
     expired = dsd_model_pkg::dsd_model_cycle(s_axis_chan_tready, s_axis_rx_tready, s_axis_apri_tready,
-                                             fuzz_counting && !fuzz_write_failed);
+                                             !fuzz_write_failed);
     if (expired >= 0 && expired < fuzz_runs.size()) begin
       fuzz_runs[expired].timeout_declared = 1;
       fuzz_steps::fuzz_note("input_timeout");
+      if (fuzz_abort_near) begin
+        fuzz_abort_timeouts++;
+        fuzz_steps::fuzz_note("input_timeout_near_abort");
+      end
       if (fuzz_trace) $display("fuzz %0d: model time-out of run %0d", cycle, expired);
     end
   end
@@ -732,8 +771,8 @@ class fuzz_steps;
 
   // A fault on an iterative job's a-priori packet, the kind drawn by turn.
   // A job that loses its packet waits for a later job's start beat or for the
-  // time-out, so those kinds are drawn only while the model counts the time-out
-  // and never at or behind a failed status write, after which it stops counting.
+  // time-out, so those kinds are drawn only where a later job follows and never
+  // at or behind a failed status write, after which the model stops counting.
   static function void fuzz_apri_fault(fuzz_run run, bit near_ok, bit has_next);
     tb_job job;
     beat_t pkt[$];
@@ -744,7 +783,7 @@ class fuzz_steps;
     pkt = job.apri_pkt;
     size = pkt.size();
     k = (size > 1) ? rng.range(1, size - 1) : 1;
-    fuzz_apri_turn++;
+    // the kinds that fuzz_quick must meet come first
     case (fuzz_apri_turn % 7)
       0: name = "short";
       1: name = "long";
@@ -754,7 +793,8 @@ class fuzz_steps;
       5: name = "lost_start";
       default: name = "stale_own";
     endcase
-    if (!(fuzz_counting && has_next) && (name == "lost" || name == "lost_start" || name == "stale_own")) begin
+    fuzz_apri_turn++;
+    if (!has_next && (name == "lost" || name == "lost_start" || name == "stale_own")) begin
       name = "stale_copy";
     end
     if (size < 2 && (name == "short" || name == "extra_start")) name = "long";
@@ -1507,9 +1547,25 @@ class fuzz_steps;
         end
       end
     end
+    if (status[IRQ_ABORT_DONE]) fuzz_abort_end();
     if (status[IRQ_ABORT_DONE] || status[IRQ_BUS_ERROR]) reg_write(REG_CTRL, 32'h1);
     if (status[IRQ_BUS_ERROR]) fuzz_fetch_failed = 0;
   endtask
+
+  // The abort is over and the ring waits for CTRL.ENABLE. Every job in the
+  // table has written its status, so the first run without one is the first
+  // that was not in the table.
+  static function void fuzz_abort_end();
+    int next;
+    fuzz_collect();
+    next = fuzz_status_ptr;
+    while (next < fuzz_runs.size() && fuzz_runs[next].no_status) next++;
+    if (dsd_model_pkg::dsd_model_abort_done(next) != 0) begin
+      fail($sformatf("the model refused the end of the abort (run %0d running, run %0d first outside the table)",
+                     dsd_model_pkg::dsd_model_running(), next));
+    end
+    if (fuzz_trace) $display("fuzz %0d: abort over, run %0d first outside the table", cycle, next);
+  endfunction
 
   static task fuzz_wait_empty();
     logic [31:0] status;
@@ -1692,8 +1748,12 @@ class fuzz_steps;
     reg_write(REG_CTRL, 32'h3);
     reg_read(REG_CTRL, ctrl);
     // an abort with an empty table is ignored and leaves ENABLE set
-    if (ctrl[1:0] == 2'b01) fuzz_note("abort_ignored");
-    else fuzz_note("abort");
+    if (ctrl[1:0] == 2'b01) begin
+      fuzz_note("abort_ignored");
+      fuzz_abort_end();
+    end else begin
+      fuzz_note("abort");
+    end
   endtask
 
   // Reset of the block and of every peer, then an access in the first cycle
@@ -1877,12 +1937,9 @@ class fuzz_steps;
     else write_error_at = do_write_error ? rng.range(0, count - 1) : -1;
     mid_error = do_write_error && write_error_at < count - 1;
     // a re-run of the stalled job would stall again, so a job behind a failed write never stalls
-    // The model cannot follow the block's running job in and right after an
-    // abort, so it counts no time-out there, and no stall or lost TLAST that
-    // only a time-out ends is drawn then
-    fuzz_counting = !do_abort && !fuzz_abort_batch;
-    stall_index = (fuzz_counting && !mid_error && !lost_run && rng.chance(12)) ? rng.range(0, count - 1) : -1;
-    end_tlast = fuzz_counting && !do_write_error && !lost_run && stall_index < 0 && (turn == 5 || rng.chance(10));
+    stall_index = (!mid_error && !lost_run && rng.chance(12)) ? rng.range(0, count - 1) : -1;
+    end_tlast = !do_write_error && !lost_run && stall_index < 0 && (turn == 5 || rng.chance(10));
+    fuzz_abort_near = do_abort || fuzz_abort_batch;
     fuzz_abort_batch = do_abort;
 
     // ILL_COND may change only while the ring is idle and disabled
@@ -2048,6 +2105,9 @@ class test_fuzz extends fuzz_steps;
              "abandoned=%0d rule_only=%0d failed=%0d llrs=%0d", fuzz_abandoned, fuzz_rule_only,
              fuzz_failed_runs, fuzz_llrs_compared));
     $display("RESULT fuzz_resent jobs=%0d framing_error=%0d", fuzz_resent, fuzz_resent_framing);
+    $display("RESULT fuzz_abort aborts=%0d ignored=%0d timeouts=%0d timeouts_near_abort=%0d",
+             fuzz_count("abort"), fuzz_count("abort_ignored"), fuzz_count("input_timeout"),
+             fuzz_abort_timeouts);
     $display("RESULT fuzz_apri drawn=%0d checked=%0d %s %s", fuzz_apri_drawn, fuzz_apri_checked,
              $sformatf("short=%0d long=%0d extra_start=%0d lost=%0d lost_start=%0d stale_own=%0d",
                        fuzz_count("apri_short"), fuzz_count("apri_long"), fuzz_count("apri_extra_start"),
@@ -2200,6 +2260,9 @@ class test_fuzz extends fuzz_steps;
       if (fuzz_count_part("+clamp") == 0) fail("fuzz never drew a-priori bytes of -128");
       if (fuzz_count($sformatf("stale_age%0d", 65536 - SEQ_WINDOW - 1)) == 0) begin
         fail("fuzz never drew a stale packet numbered SEQ + W + 1");
+      end
+      if (fuzz_abort_timeouts == 0) begin
+        fail("the model declared no time-out in or right after a batch with an abort");
       end
       if (fuzz_count("fetch_then_write_error") == 0) begin
         fail("fuzz never saw a status write fail after a failed fetch");

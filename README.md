@@ -362,13 +362,19 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
 - The fuzz test checks a job cut by a reset only on the beats that left
   before the reset, and does not draw a few fault combinations that its
   predictions cannot follow (listed in `doc/verification.rst`, "Fuzz test").
-- The job-level model does not follow an abort on the channel and sample
-  streams, so the fuzz test does not let it count the time-out in or right
-  after a batch with an abort, nor from a failed status write until the jobs
-  are sent again. A time-out of the block there
-  would show as a difference from the model. The model also infers when a job
-  that meets a held beat starts its input from the ports (a beat for it, or
-  READY rising after a cycle without READY).
+- The job-level model does not count the time-out from a failed status write
+  until the jobs are sent again, because the host cannot see the cycle in
+  which the table emptied, so a time-out of the block there would show as a
+  difference from the model. The model infers from the ports when a job
+  starts its input. After a held beat that is a beat for it, or READY rising
+  after a cycle without READY. At an abort, a running job with no more than
+  one start beat on each stream, which the block may hold before the job's
+  input starts, counts no time-out until the abort has ended, and it is taken
+  as started only when beats follow the abort. The interface chapter leaves
+  open whether the jobs behind the running one in the table add to the drain
+  allowance at an abort, and whether the running job's input waits for the
+  end of a stale packet that it is dropping. The model's readings are listed
+  in `dv/model/README.rst` ("Where the specification is silent").
 - At the top level the a-priori stream's window and held beats are checked
   against the model cycle by cycle (`apri_plain_mix`, `apri_lost_packet`,
   `apri_stale_age`), but its drain allowance is not: `apri_timeout` sends the

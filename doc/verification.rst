@@ -185,13 +185,16 @@ the later jobs' packets again, and job J + 1, which runs while the host
 reacts, may end as INPUT_TIMEOUT instead of FRAMING_ERROR. ``RESULT
 fuzz_lost`` counts the runs by k and the recoveries.
 
-``make fuzz`` (seed 1) drew 2,081 jobs, 569 of them iterative, and checked
-2,000, 490 of them iterative, with no hang and no unflagged corrupted LLR. It
-drew 60 runs of lost packets in a row (k = 1 to 9: 7, 4, 3, 5, 1, 1, 4, 3 and
-32), every job of them ending with the code of the table, and the host
-recovered past the window 32 times. 22 status writes failed after a failed
-descriptor fetch, 345 jobs were sent again after a failed status write and none
-of them ended as FRAMING_ERROR, and the model declared 76 time-outs.
+``make fuzz`` (seed 1) drew 2,116 jobs, 566 of them iterative, and checked
+2,001, 455 of them iterative, with no hang and no unflagged corrupted LLR. It
+drew 59 runs of lost packets in a row (k = 1 to 9: 6, 3, 7, 4, 4, 1, 1, 2 and
+31), every job of them ending with the code of the table, and the host
+recovered past the window 31 times. 22 status writes failed after a failed
+descriptor fetch, 380 jobs were sent again after a failed status write and none
+of them ended as FRAMING_ERROR. Of 88 aborts, 5 were ignored with the table
+empty. The model declared 101 time-outs, 22 of them in a batch with an abort
+or in the batch right after it, and the block matched the model on every job
+checked there.
 
 Some combinations are not drawn, because the testbench could not predict them
 from the stimulus alone. The failed job and the jobs behind it take no fault

@@ -202,7 +202,7 @@ hold.
 | the same REs at T1 = 40, b = [2 2 2 2] (cap 60, not the default setting) | at most 1.25 times | 1.0169 times (9.905e-3) | `make test` (`target_ber_t40`) |
 | classifier decisions (N = 16, VBIAS = 6, NS = NI = 2, desired 16-QAM, interferers QPSK or 16-QAM, 16 to 19 dB, 1,096 groups) equal to the floating-point extended-alphabet ML vote | at least 99 % | 99.54 % (1,091 groups) | `make test` (`target_classifier`) |
 | one 273-PRB symbol in interference mode, NS = NI = 2, T1 = 20, b = [4 4 4 4] (3,276 REs, cap 32) | none promised | 13,546 cycles | `make test` (`target_intf_symbol`) |
-| fuzzed jobs checked against the model (seed 1; 2,081 drawn, 939 of them interference jobs, 844 of those checked; 569 iterative jobs, 490 of those checked; 176 abandoned by resets before they sent a beat; 345 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 22 status writes failing after a failed descriptor fetch; 60 runs of lost packets in a row, k = 1 to 9: 7, 4, 3, 5, 1, 1, 4, 3 and 32, every job with the code of the interface chapter's table, and 32 recoveries past the window; stale packets on the channel and sample streams at ages 1, 32,767, 32,768, 65,527 and others: 12, 20, 20, 20 and 68; a-priori packets 21 short, 21 long, 21 cut by a start bit, 11 lost, with a lost start bit or made stale, 73 stale copies ahead, 211 strays during plain jobs, 142 jobs with bytes of -128, 9 with APRI_SCALE = 0) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
+| fuzzed jobs checked against the model (seed 1; 2,116 drawn, 884 of them interference jobs, 754 of those checked; 566 iterative jobs, 455 of those checked; 218 abandoned by resets before they sent a beat; 380 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 22 status writes failing after a failed descriptor fetch; 59 runs of lost packets in a row, k = 1 to 9: 6, 3, 7, 4, 4, 1, 1, 2 and 31, every job with the code of the interface chapter's table, and 31 recoveries past the window; stale packets on the channel and sample streams at ages 1, 32,767, 32,768, 65,527 and others: 11, 19, 19, 19 and 65; a-priori packets 22 short, 22 long, 22 cut by a start bit, 32 lost, with a lost start bit or made stale, 53 stale copies ahead, 215 strays during plain jobs, 141 jobs with bytes of -128, 6 with APRI_SCALE = 0; 88 aborts, 5 of them ignored with the table empty; 101 time-outs declared by the model, 22 of them in or right after a batch with an abort) | 2,000, no hang, no unflagged corrupted LLR | 2,001 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | iterative detection in the block, the same REs and priors as `make apri-measure`: I_E of the extrinsic bytes and sign BER of L_D at I_A 0.2, 0.5 and 0.8 (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 6.94e-4 | `make apri-ber` |
 | iterative detection on the model, BER test's REs with a-priori LLRs at I_A 0.2, 0.5 and 0.8: extrinsic information I_E and sign BER of L_D (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 7.0e-4 | `make apri-measure` |
 | QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |

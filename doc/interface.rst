@@ -670,6 +670,15 @@ table at that edge counts. During an abort:
    job, its input was drained) in or before the cycle of the abort. The status
    counts are those of the packet as sent, and zero for a job that sent none.
 
+The drain of step 1 belongs to the running job, also past its expected length,
+so it adds nothing to the drain allowance, and a start bit ends it and is left
+for a later job to judge. Jobs behind the running job in the table have taken
+no input and add nothing to the allowance either, so the late packets of the
+aborted jobs are dropped as stale by the jobs after the abort and count toward
+their time-out like any stale packet. No job takes input between the end of
+the drains and the end of the abort, so no cycle there counts toward a
+time-out.
+
 Errors
 ------
 

@@ -112,6 +112,36 @@ rest of its packets is left to the jobs behind, which drop it. The job's input i
 have left, so the next job starts after them, four cycles per group (one per
 filler sample) when the QR unit and the rotation keep up.
 
+The three intakes (``dsd_input_chan``, ``dsd_input_rx`` and ``dsd_input_apri``)
+share this logic in ``dsd_input_seq``, so a change to the sequence rule is made
+in one place. The module holds the beat, works out d, runs the framing state
+(``intake_state_e`` in ``dsd_pkg``) and gives the job events, the time-out view
+and the drain allowance events described below. The intake packs what it keeps
+of a beat into the held data, with the sequence number at ``SEQ_LSB``, and
+tells the module whether the held beat is the packet's final one, whether it is
+out of its place (a channel header where a row is due, or the reverse) and
+whether it can be written now. Positions, lengths and the FIFO write stay in
+the intake, so a new count of beats per job only changes what the intake
+feeds in. The a-priori intake sets ``ctrl_seq_plain`` for a plain job, which
+then takes no start beat, holds one of the window without a framing error and
+owes no beats to the time-out. The remaining differences between the streams
+are parameters.
+
+===================== ======= ======= ======== =============================================
+Parameter             Channel Samples A-priori Effect
+===================== ======= ======= ======== =============================================
+``SEQ_LSB``           48      128     128      Sequence number in the held data (TDATA for
+                                               the channel, TUSER above TDATA otherwise)
+``STALE_REJUDGE``     0       0       1        A start beat that ends a stale packet is
+                                               judged a cycle later, from the waiting state
+``DROP_BY_BEAT``      1       0       1        Beats drain in the drop state outside a flush
+``ABANDON_ENDS_DROP`` 1       1       0        A framing error or time-out also ends a drain
+===================== ======= ======= ======== =============================================
+
+The other files of the input buffer are ``dsd_input_group`` (group builder),
+``dsd_input_drain`` (one drain allowance per stream) and, on the a-priori path,
+``dsd_input_apri_path`` and ``dsd_input_unpack``.
+
 The time-out counter judges each cycle one cycle late, when the beat taken in
 that cycle sits in the holding register and its fate is known. A beat that the
 job takes restarts the count, a dropped beat within its stream's drain
@@ -721,7 +751,8 @@ Intake
 ~~~~~~
 
 ``dsd_input_apri`` sits beside the sample intake and applies the same framing
-and sequence checks, with the plain-job rule of the interface chapter added.
+and sequence checks through its own ``dsd_input_seq``, with the plain-job rule
+of the interface chapter added.
 It converts every byte to ``apri_byte_t`` as it takes the beat: -128 becomes
 sign 1 and magnitude 127, a byte of 0 has sign 0 (so no later record holds a
 magnitude of 0 with sign 1), and the bytes so clamped within the job's L LLRs go

@@ -10,6 +10,7 @@ rtl/dsd_job_decode.sv
 rtl/dsd_job_fetch.sv
 rtl/dsd_job_proc.sv
 rtl/dsd_input_drain.sv
+rtl/dsd_input_seq.sv
 rtl/dsd_input_chan.sv
 rtl/dsd_input_group.sv
 rtl/dsd_input_rx.sv

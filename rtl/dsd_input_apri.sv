@@ -1,10 +1,9 @@
 // A-priori stream intake of the input buffer
 //
-// Beats land in a one-beat holding register and are judged there, as on the
-// sample stream, with the plain-job rule added: a plain job judges start beats
-// too, drops those that belong to no job and holds one for a later job. Beats
-// kept for an iterative job are converted to apri_byte_t and written to the
-// a-priori FIFO, and READY follows a count of the beats held up to the unpacker.
+// The sequence module judges the beats as on the sample stream, with the
+// plain-job rule switched on for jobs without an a-priori packet. Beats kept
+// for an iterative job are converted to apri_byte_t and written to the a-priori
+// FIFO, and READY follows a count of the beats held up to the unpacker.
 module dsd_input_apri
   import dsd_pkg::*;
 #(
@@ -80,36 +79,15 @@ module dsd_input_apri
   localparam int USER_START = 0;
   localparam int USER_SEQ_LSB = 1;
   localparam logic [HELD_W-1:0] HELD_LIMIT = HELD_W'(APRI_HELD_BEATS - 1);
-  localparam logic [SEQ_W-1:0] WINDOW = SEQ_W'(SEQ_WINDOW);
   localparam logic [7:0] BYTE_MIN = 8'h80;
   localparam int HALF_BEAT = AXIS_LLRS / 2;
 
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_WAIT,
-    ST_BODY,
-    ST_STALE,
-    ST_EXTRA,
-    ST_DROP,
-    ST_DONE
-  } state_e;
+  // Held beat: the sequence number above the LLRs
+  localparam int BEAT_DATA_W = SEQ_W + AXIS_W;
 
-  typedef struct packed {
-    logic [AXIS_W-1:0] data;
-    logic              last;
-    logic              start;
-    logic [SEQ_W-1:0]  seq;
-  } beat_t;
-
-  state_e state_q;
-  state_e state_next;
-  logic hold_valid_q;
-  beat_t hold_q;
-  logic hold_pop;
-  logic hold_take;
-  logic accepting;
-  logic discard_now;
-  logic drop_now;
+  intake_state_e state;
+  intake_state_e state_next;
+  logic [BEAT_DATA_W-1:0] hold_data;
 
   // Job registers
   logic [SLOT_W-1:0] slot_q;
@@ -119,28 +97,13 @@ module dsd_input_apri
   logic [BEAT_W-1:0] beats_q;
   logic half_q;
   logic [BEAT_W-1:0] taken_q;
-  logic started_q;
-  logic judge_done_q;
 
-  // Judgement of the held beat
-  logic [SEQ_W-1:0] seq_distance;
-  logic seq_equal;
-  logic seq_window;
-  logic head_start;
-  logic head_last;
+  // Beats of the job's own packet
   logic final_beat;
-  logic can_push;
   logic push;
   logic take;
-  logic own_start;
-  logic dropped_packet;
   logic keeping;
   logic keeping_next;
-  logic owing;
-
-  // Time-out view
-  logic ready_q;
-  logic fresh_q;
 
   // Held beats and per-slot progress
   logic [HELD_W-1:0] held_q;
@@ -148,214 +111,64 @@ module dsd_input_apri
   logic [NUM_SLOTS-1:0] ended_q;
   logic count_ok;
 
-  assign head_start = hold_q.start;
-  assign head_last = hold_q.last;
-  assign seq_distance = hold_q.seq - seq_q;
-  assign seq_equal = (seq_distance == '0);
-  assign seq_window = !seq_equal && (seq_distance <= WINDOW);
   assign final_beat = (taken_q + 1'b1 == beats_q);
-  assign can_push = reject_q || fifo_apri_ready;
-
-  // After a failed status write, the held beat is discarded and every offered beat dropped
-  assign discard_now = ctrl_apri_discard && (state_q == ST_IDLE);
-  assign drop_now = ctrl_apri_drop && (state_q == ST_IDLE);
+  assign push = take && !reject_q;
 
   // READY: one beat in the holding register and the held count below the limit
-  assign accepting = (state_q != ST_IDLE) && (state_q != ST_DONE);
   assign count_ok = (held_q < HELD_LIMIT) || ((held_q == HELD_LIMIT) && !push);
-  assign s_axis_apri_tready = ctrl_apri_run &&
-                              ((accepting && (!hold_valid_q || hold_pop) && count_ok) || drop_now);
-  assign hold_take = s_axis_apri_tvalid && s_axis_apri_tready && !drop_now;
 
-  // Framing and sequence decisions on the held beat
-  always_comb begin
-    state_next = state_q;
-    hold_pop = 1'b0;
-    push = 1'b0;
-    take = 1'b0;
-    own_start = 1'b0;
-    dropped_packet = 1'b0;
-    apri_ctrl_newer = 1'b0;
-    apri_ctrl_length_error = 1'b0;
-
-    if (hold_valid_q) begin
-      case (state_q)
-        ST_WAIT: begin
-          if (!head_start) begin
-            hold_pop = 1'b1;
-          end else if (seq_equal && iterative_q) begin
-            if (can_push) begin
-              hold_pop = 1'b1;
-              take = 1'b1;
-              own_start = 1'b1;
-              push = !reject_q;
-              if (reject_q) begin
-                state_next = head_last ? ST_DONE : ST_BODY;
-              end else if (final_beat) begin
-                state_next = head_last ? ST_DONE : ST_EXTRA;
-              end else begin
-                state_next = head_last ? ST_DONE : ST_BODY;
-                apri_ctrl_length_error = head_last;
-              end
-            end
-          end else if (seq_window) begin
-            // Held for a later job; a plain job goes on holding it
-            if (iterative_q) begin
-              apri_ctrl_newer = 1'b1;
-              state_next = ST_DONE;
-            end
-          end else begin
-            // Stale, or a plain job's own number
-            hold_pop = 1'b1;
-            dropped_packet = 1'b1;
-            state_next = head_last ? ST_WAIT : ST_STALE;
-          end
-        end
-
-        ST_STALE: begin
-          if (head_start) begin
-            state_next = ST_WAIT;
-          end else begin
-            hold_pop = 1'b1;
-            if (head_last) begin
-              state_next = ST_WAIT;
-            end
-          end
-        end
-
-        ST_BODY: begin
-          if (head_start) begin
-            apri_ctrl_length_error = !reject_q;
-            state_next = ST_DONE;
-          end else if (can_push) begin
-            hold_pop = 1'b1;
-            take = 1'b1;
-            push = !reject_q;
-            if (!reject_q && final_beat) begin
-              state_next = head_last ? ST_DONE : ST_EXTRA;
-            end else if (head_last) begin
-              apri_ctrl_length_error = !reject_q;
-              state_next = ST_DONE;
-            end
-          end
-        end
-
-        ST_EXTRA: begin
-          apri_ctrl_length_error = 1'b1;
-          if (head_start) begin
-            state_next = ST_DONE;
-          end else begin
-            hold_pop = 1'b1;
-            if (head_last) begin
-              state_next = ST_DONE;
-            end
-          end
-        end
-
-        ST_DROP: begin
-          if (head_start) begin
-            state_next = ST_IDLE;
-          end else begin
-            hold_pop = 1'b1;
-            if (head_last) begin
-              state_next = ST_IDLE;
-            end
-          end
-        end
-
-        // A start beat taken before an iterative job saw its own TLAST is the
-        // job's to judge; outside the window it is stale. After the TLAST or a
-        // time-out it waits for the next job.
-        ST_DONE: begin
-          if (judge_done_q && head_start && !seq_window) begin
-            hold_pop = 1'b1;
-            dropped_packet = 1'b1;
-          end
-        end
-
-        ST_IDLE: ;
-        default: ;
-      endcase
-    end
-
-    // Job-level events override the beat decision. A flush drains a started
-    // packet and leaves an unstarted one, also a held first beat, with the sender.
-    if (ctrl_apri_flush) begin
-      push = 1'b0;
-      take = 1'b0;
-      own_start = 1'b0;
-      dropped_packet = 1'b0;
-      apri_ctrl_newer = 1'b0;
-      apri_ctrl_length_error = 1'b0;
-      case (state_q)
-        ST_BODY, ST_STALE, ST_EXTRA, ST_DROP: begin
-          hold_pop = hold_valid_q && !head_start;
-          if (ctrl_apri_abandon_timeout || (hold_valid_q && (head_start || head_last))) begin
-            state_next = ST_IDLE;
-          end else begin
-            state_next = ST_DROP;
-          end
-        end
-        ST_WAIT: begin
-          hold_pop   = 1'b0;
-          state_next = ST_IDLE;
-        end
-        ST_IDLE, ST_DONE: begin
-          hold_pop   = 1'b0;
-          state_next = ST_IDLE;
-        end
-        default: ;
-      endcase
-    end else if (ctrl_apri_finish) begin
-      state_next = ST_IDLE;
-    end else if (!iterative_q && ctrl_apri_others_ended &&
-                 (state_q == ST_WAIT || state_q == ST_STALE)) begin
-      // A plain job's input has ended with its other two packets, so the beat
-      // in the register, and any after it, is the next job's to judge
-      state_next = ST_DONE;
-      hold_pop = 1'b0;
-      dropped_packet = 1'b0;
-    end else if (ctrl_apri_abandon_timeout || ctrl_apri_abandon_framing) begin
-      // A beat that came after the time-out is left for the next job
-      if (ctrl_apri_abandon_timeout) begin
-        state_next = state_q;
-        hold_pop = 1'b0;
-        push = 1'b0;
-        take = 1'b0;
-        own_start = 1'b0;
-        dropped_packet = 1'b0;
-        apri_ctrl_newer = 1'b0;
-        apri_ctrl_length_error = 1'b0;
-      end
-      case (state_next)
-        ST_WAIT, ST_STALE, ST_BODY, ST_EXTRA: state_next = ST_DONE;
-        ST_IDLE, ST_DROP, ST_DONE: ;
-        default: ;
-      endcase
-    end else if (state_q == ST_IDLE && ctrl_apri_active) begin
-      state_next = ST_WAIT;
-    end
-  end
-
-  // Holding register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-    end else if (hold_take) begin
-      hold_valid_q <= 1'b1;
-    end else if (hold_pop || discard_now) begin
-      hold_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hold_take) begin
-      hold_q.data  <= s_axis_apri_tdata;
-      hold_q.last  <= s_axis_apri_tlast;
-      hold_q.start <= s_axis_apri_tuser[USER_START];
-      hold_q.seq   <= s_axis_apri_tuser[USER_SEQ_LSB+:SEQ_W];
-    end
-  end
+  // Framing and sequence, with the plain-job rule. A rejected job's packet is
+  // taken up to its TLAST without a length check.
+  dsd_input_seq #(
+      .DATA_W           (BEAT_DATA_W),
+      .SEQ_LSB          (AXIS_W),
+      .STALE_REJUDGE    (1'b1),
+      .ABANDON_ENDS_DROP(1'b0)
+  ) u_seq (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .s_axis_tvalid           (s_axis_apri_tvalid),
+      .s_axis_tready           (s_axis_apri_tready),
+      .s_axis_data             ({s_axis_apri_tuser[USER_SEQ_LSB+:SEQ_W], s_axis_apri_tdata}),
+      .s_axis_tlast            (s_axis_apri_tlast),
+      .s_axis_start            (s_axis_apri_tuser[USER_START]),
+      .ctrl_seq_run            (ctrl_apri_run),
+      .ctrl_seq_active         (ctrl_apri_active),
+      .ctrl_seq_finish         (ctrl_apri_finish),
+      .ctrl_seq_flush          (ctrl_apri_flush),
+      .ctrl_seq_abandon_framing(ctrl_apri_abandon_framing),
+      .ctrl_seq_abandon_timeout(ctrl_apri_abandon_timeout),
+      .ctrl_seq_discard        (ctrl_apri_discard),
+      .ctrl_seq_drop           (ctrl_apri_drop),
+      .ctrl_seq_number         (seq_q),
+      .ctrl_seq_plain          (!iterative_q),
+      .ctrl_seq_plain_ended    (!iterative_q && ctrl_apri_others_ended),
+      .intake_seq_room         (count_ok),
+      .intake_seq_misplaced    (1'b0),
+      .intake_seq_final        (!reject_q && final_beat),
+      .intake_seq_can_take     (reject_q || fifo_apri_ready),
+      .intake_seq_length_check (!reject_q),
+      .intake_seq_drop_done    (1'b0),
+      .seq_intake_valid        (),
+      .seq_intake_data         (hold_data),
+      .seq_intake_last         (),
+      .seq_intake_pop          (),
+      .seq_intake_take         (take),
+      .seq_intake_state        (state),
+      .seq_intake_state_next   (state_next),
+      .seq_ctrl_started        (apri_ctrl_started),
+      .seq_ctrl_newer          (apri_ctrl_newer),
+      .seq_ctrl_stale          (inbuf_health_apri_dropped),
+      .seq_ctrl_length_error   (apri_ctrl_length_error),
+      .seq_ctrl_ready_owed     (apri_ctrl_ready_owed),
+      .seq_ctrl_fresh          (apri_ctrl_fresh),
+      .seq_ctrl_take           (apri_ctrl_take),
+      .seq_drain_packet        (apri_drain_packet),
+      .seq_drain_packet_last   (apri_drain_packet_last),
+      .seq_drain_own_start     (apri_drain_own_start),
+      .seq_drain_drop          (apri_drain_drop),
+      .seq_drain_ending        (apri_drain_ending)
+  );
 
   // Job registers, taken at the accept
   always_ff @(posedge clk or negedge rst_n) begin
@@ -383,65 +196,16 @@ module dsd_input_apri
     end
   end
 
-  // Framing state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q      <= ST_IDLE;
-      judge_done_q <= 1'b0;
-    end else begin
-      state_q <= state_next;
-      if (state_q != ST_DONE && state_next == ST_DONE) begin
-        judge_done_q <= iterative_q && !apri_drain_packet_last && !ctrl_apri_abandon_timeout;
-      end
-    end
-  end
-
   // Beats of the job's own packet
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      taken_q   <= '0;
-      started_q <= 1'b0;
-    end else if (state_q == ST_IDLE) begin
-      taken_q   <= '0;
-      started_q <= 1'b0;
-    end else begin
-      if (take) begin
-        taken_q <= taken_q + 1'b1;
-      end
-      if (own_start) begin
-        started_q <= 1'b1;
-      end
+      taken_q <= '0;
+    end else if (state == INTAKE_IDLE) begin
+      taken_q <= '0;
+    end else if (take) begin
+      taken_q <= taken_q + 1'b1;
     end
   end
-
-  // Time-out view: each port cycle is judged one cycle late, when its beat
-  // sits in the holding register. Only an iterative job, or a flush drain, is owed beats.
-  assign keeping = (state_q == ST_WAIT) || (state_q == ST_STALE) || (state_q == ST_BODY);
-  assign owing   = (iterative_q && (keeping || state_q == ST_EXTRA)) || (state_q == ST_DROP);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ready_q <= 1'b0;
-      fresh_q <= 1'b0;
-    end else begin
-      ready_q <= s_axis_apri_tready;
-      fresh_q <= hold_take;
-    end
-  end
-
-  assign apri_ctrl_ready_owed = ready_q && owing;
-  assign apri_ctrl_fresh = fresh_q;
-  assign apri_ctrl_take = fresh_q && iterative_q &&
-                          ((state_q == ST_WAIT) ? head_start && seq_equal :
-                                                  (state_q == ST_BODY) && !head_start);
-
-  // Drain allowance events
-  assign apri_drain_packet = hold_pop && (own_start || (state_q == ST_BODY) ||
-                                          (state_q == ST_EXTRA) || (state_q == ST_DROP && started_q));
-  assign apri_drain_packet_last = apri_drain_packet && head_last;
-  assign apri_drain_own_start = own_start;
-  assign apri_drain_drop = hold_pop && !take;
-  assign apri_drain_ending = (state_q != ST_IDLE || ctrl_apri_active) && (state_next == ST_IDLE);
 
   // Held beats, from the FIFO write to the unpacker's last use
   always_ff @(posedge clk or negedge rst_n) begin
@@ -455,8 +219,9 @@ module dsd_input_apri
   end
 
   // Kept beats and end of input per slot
-  assign keeping_next = (state_next == ST_WAIT) || (state_next == ST_STALE) ||
-                        (state_next == ST_BODY);
+  assign keeping = (state == INTAKE_WAIT) || (state == INTAKE_STALE) || (state == INTAKE_BODY);
+  assign keeping_next = (state_next == INTAKE_WAIT) || (state_next == INTAKE_STALE) ||
+                        (state_next == INTAKE_BODY);
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
     always_ff @(posedge clk or negedge rst_n) begin
@@ -485,7 +250,7 @@ module dsd_input_apri
   always_comb begin
     for (int index = 0; index < AXIS_LLRS; index++) begin
       logic [7:0] value;
-      value = hold_q.data[8*index+:8];
+      value = hold_data[8*index+:8];
       apri_fifo_data[index].sign = value[7];
       if (value == BYTE_MIN) begin
         apri_fifo_data[index].magnitude = '1;
@@ -504,7 +269,7 @@ module dsd_input_apri
     inbuf_health_apri_clamped = '0;
     if (push) begin
       for (int index = 0; index < AXIS_LLRS; index++) begin
-        if (hold_q.data[8*index+:8] == BYTE_MIN &&
+        if (hold_data[8*index+:8] == BYTE_MIN &&
             (index < HALF_BEAT || !final_beat || !half_q)) begin
           inbuf_health_apri_clamped = inbuf_health_apri_clamped + 1'b1;
         end
@@ -512,11 +277,8 @@ module dsd_input_apri
     end
   end
 
-  assign inbuf_health_apri_dropped = dropped_packet;
-
   // Job events
-  assign apri_ctrl_started = started_q;
-  assign apri_ctrl_done = !iterative_q || (state_q == ST_DONE);
-  assign apri_ctrl_idle = (state_q == ST_IDLE);
+  assign apri_ctrl_done = !iterative_q || (state == INTAKE_DONE);
+  assign apri_ctrl_idle = (state == INTAKE_IDLE);
 
 endmodule

@@ -3,3 +3,5 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/dsd_*pkg.sv"
 // The block takes the a-priori packet's length from the descriptor, so TKEEP goes unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dsd_input_apri.sv" -match "*s_axis_apri_tkeep*"
+// Each intake reads only the parts of the sequence module's view that it needs
+lint_off -rule PINCONNECTEMPTY -file "*rtl/dsd_input_*.sv" -match "*seq_intake_*"

@@ -448,6 +448,17 @@ package dsd_pkg;
     status_e code;
   } in_done_t;
 
+  // Framing state of an input stream's intake
+  typedef enum logic [2:0] {
+    INTAKE_IDLE,
+    INTAKE_WAIT,
+    INTAKE_BODY,
+    INTAKE_STALE,
+    INTAKE_EXTRA,
+    INTAKE_DROP,
+    INTAKE_DONE
+  } intake_state_e;
+
   // Engine to classifier when an extended run ends
   typedef struct packed {
     tag_t tag;

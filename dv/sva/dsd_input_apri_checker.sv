@@ -169,9 +169,9 @@ bind dsd_input_apri_path dsd_input_apri_checker #(
     .inbuf_rot_apri_valid(inbuf_rot_apri_valid),
     .rot_inbuf_apri_ready(rot_inbuf_apri_ready),
     .inbuf_rot_apri(inbuf_rot_apri),
-    .hold_valid(u_intake.hold_valid_q),
-    .hold_pop(u_intake.hold_pop),
-    .drop_all(u_intake.drop_now),
+    .hold_valid(u_intake.u_seq.hold_valid_q),
+    .hold_pop(u_intake.u_seq.hold_pop),
+    .drop_all(u_intake.u_seq.drop_now),
     .push(u_intake.push),
     .fifo_ready(fifo_apri_ready),
     .iterative(u_intake.iterative_q),
@@ -187,6 +187,7 @@ bind dsd_input_apri_path dsd_input_apri_checker #(
     .needed(u_unpack.needed),
     .dropped_packet(inbuf_health_apri_dropped),
     .clamped(inbuf_health_apri_clamped),
-    .waiting(u_intake.state_q == u_intake.ST_WAIT && u_intake.hold_valid_q && u_intake.head_start),
-    .held_for_later(u_intake.seq_window)
+    .waiting(u_intake.state == dsd_pkg::INTAKE_WAIT && u_intake.u_seq.hold_valid_q &&
+             u_intake.u_seq.head_start),
+    .held_for_later(u_intake.u_seq.seq_window)
 );

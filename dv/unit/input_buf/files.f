@@ -2,6 +2,7 @@ rtl/dsd_pkg.sv
 rtl/dsd_ram_1r1w.sv
 rtl/dsd_fifo.sv
 rtl/dsd_input_drain.sv
+rtl/dsd_input_seq.sv
 rtl/dsd_input_chan.sv
 rtl/dsd_input_group.sv
 rtl/dsd_input_rx.sv

@@ -1146,7 +1146,7 @@ module tb_input_buf;
         bound_events++;
       end
       if (bound_open) begin
-        if (!bound_stopped && !dut.u_chan.accepting && !dut.u_rx.accepting) begin
+        if (!bound_stopped && !dut.u_chan.u_seq.accepting && !dut.u_rx.u_seq.accepting) begin
           bound_stopped <= 1'b1;
           if (bound_cycle - bound_start > bound_stop_max) begin
             bound_stop_max = int'(bound_cycle - bound_start);
@@ -1632,9 +1632,9 @@ module tb_input_buf;
       end
     end
     repeat (4) @(posedge clk);
-    if (dut.u_chan.hold_valid_q !== streams[1] || dut.u_rx.hold_valid_q !== streams[0]) begin
+    if (dut.u_chan.u_seq.hold_valid_q !== streams[1] || dut.u_rx.u_seq.hold_valid_q !== streams[0]) begin
       $error("tb_input_buf: %s: held beats %b%b before the release", name,
-             dut.u_chan.hold_valid_q, dut.u_rx.hold_valid_q);
+             dut.u_chan.u_seq.hold_valid_q, dut.u_rx.u_seq.hold_valid_q);
       errors++;
     end
 
@@ -1669,7 +1669,7 @@ module tb_input_buf;
         clear_phase();
         rst_n <= 1'b1;
         @(posedge clk);
-        if (dut.u_chan.hold_valid_q || dut.u_rx.hold_valid_q || s_axis_chan_tready ||
+        if (dut.u_chan.u_seq.hold_valid_q || dut.u_rx.u_seq.hold_valid_q || s_axis_chan_tready ||
             s_axis_rx_tready) begin
           $error("tb_input_buf: %s: input taken after the reset without a job", name);
           errors++;
@@ -1687,7 +1687,7 @@ module tb_input_buf;
         $error("tb_input_buf: %s: READY low in %0d cycles of the drop", name, drop_stalls);
         errors++;
       end
-      if (dut.u_chan.hold_valid_q || dut.u_rx.hold_valid_q) begin
+      if (dut.u_chan.u_seq.hold_valid_q || dut.u_rx.u_seq.hold_valid_q) begin
         $error("tb_input_buf: %s: a beat is held after the drop", name);
         errors++;
       end

@@ -61,7 +61,7 @@ APRI_TESTS = apri_basic apri_zero apri_plain_mix apri_field_error apri_stray apr
   apri_clamp apri_intf apri_meet apri_counters
 
 # Tests that fail today and are listed as known issues in the README
-KNOWN_ISSUES = top_apri_meet
+KNOWN_ISSUES =
 
 .PHONY: all lint elab test model-selftest cases coverage coverage-run mutants formal synth-engine fuzz gls \
   apri-measure apri-ber clean

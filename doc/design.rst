@@ -767,7 +767,18 @@ the sample intake does. While a plain job takes input it keeps its state
 machine in the waiting state, so READY stays high and every start beat is
 judged, until both intakes of the other streams have ended the job's packets.
 From then on the plain job judges nothing, READY falls, and a beat in the
-register waits for the next job. An iterative job judges every start beat
+register waits for the next job. A start beat taken in the same cycle as the job's
+last channel or sample beat already belongs to the next job, so a plain job
+judges a start beat only once the channel and sample intakes have decided every
+beat that they held when the start beat was first held (``others_busy`` in
+``dsd_input_buf``). That view comes from registers of the other intakes, so
+nothing of the other streams reaches the a-priori READY in the same cycle. For
+example, plain job 7 takes its last sample beat in cycle 100 together with an
+a-priori start beat. In cycle 101 the sample intake writes that beat and ends
+its packet, while the a-priori start beat waits unjudged, and in cycle 102 the
+job's input has ended, so the beat is left to job 8. The wait holds the
+a-priori READY low for a cycle, or longer while a full FIFO stalls the other
+intake, and only during a plain job, which owes the stream nothing. An iterative job judges every start beat
 taken before it has seen its own packet's TLAST, also the one that cuts the
 packet short or that sits in the register when another stream's sequence
 number ends the job. Outside the window that beat is stale. A beat taken

@@ -156,8 +156,9 @@ malformed iterative descriptors get APRI_SCALE = 0. Stale a-priori packets are
 1, 32,767 or 32,768 jobs old or of a random age from 16 to 65,500. The lowest
 random age is 16 because an earlier job of the batch can judge the packet, and
 to that job a smaller age can be a number within the window. SEQ + W + 1 is not
-drawn on the a-priori stream, because the only case where it matters is the
-known issue of ``apri_meet`` (README, "Known issues"). ``RESULT fuzz_apri``
+drawn on the a-priori stream, because its outcome after a plain job depends on
+the cycle in which its start beat meets the job's last sample beat, which the
+fuzz model does not follow and ``apri_meet`` sweeps instead. ``RESULT fuzz_apri``
 gives the iterative jobs drawn and checked and the count of each a-priori fault
 and data kind.
 
@@ -698,8 +699,7 @@ I_A   I_E, block   I_E, floating point   sign BER of L_D,    sign BER, floating 
 ===== ============ ===================== =================== =========================
 
 ``target_slot_apri`` took 158,533 cycles against 160,000 in ``make test``.
-``apri_meet`` fails at offset 0, where the RTL judges the start beat by the
-plain job. It is a known issue of the README and stays in the suite.
+``apri_meet`` passes at every offset from -2 to +2 (``make test``, seed 1).
 
 The a-priori meeting row "CTRL.ABORT in the cycle an a-priori start beat is
 taken" of the interface chapter is not swept by ``apri_meet``. ``apri_abort``

@@ -175,6 +175,15 @@ module dsd_input_buf
   logic newer;
   logic length_error;
   logic others_ended;
+  logic chan_held;
+  logic chan_pop;
+  logic rx_held;
+  logic rx_pop;
+  logic chan_behind;
+  logic chan_behind_q;
+  logic rx_behind;
+  logic rx_behind_q;
+  logic others_busy;
 
   // Channel FIFO
   logic chan_fifo_valid;
@@ -387,6 +396,8 @@ module dsd_input_buf
       .chan_ctrl_done           (chan_intake_done),
       .chan_ctrl_idle           (chan_idle),
       .chan_group_ended         (chan_ended),
+      .chan_ctrl_held           (chan_held),
+      .chan_ctrl_pop            (chan_pop),
       .chan_ctrl_ready_owed     (chan_ready_owed),
       .chan_ctrl_fresh          (chan_fresh),
       .chan_ctrl_take           (chan_take),
@@ -480,6 +491,8 @@ module dsd_input_buf
       .rx_ctrl_length_error   (rx_length_error),
       .rx_ctrl_done           (rx_done),
       .rx_ctrl_idle           (rx_idle),
+      .rx_ctrl_held           (rx_held),
+      .rx_ctrl_pop            (rx_pop),
       .rx_ctrl_ready_owed     (rx_ready_owed),
       .rx_ctrl_fresh          (rx_fresh),
       .rx_ctrl_take           (rx_take),
@@ -538,6 +551,26 @@ module dsd_input_buf
   // A plain job's a-priori input ends with its channel and sample packets.
   assign others_ended = chan_ended && rx_ended;
 
+  // A start beat that a plain job takes in the cycle of its last channel or
+  // sample beat belongs to the next job. That beat sits in its intake's holding
+  // register in the cycle the a-priori beat is fresh, so the a-priori intake
+  // waits until the other intakes have decided the beats they held then. All
+  // of this comes from registers, so nothing of the other streams reaches the
+  // a-priori READY in the same cycle.
+  assign chan_behind = apri_fresh ? chan_held : chan_behind_q;
+  assign rx_behind = apri_fresh ? rx_held : rx_behind_q;
+  assign others_busy = (chan_behind && !chan_ended) || (rx_behind && !rx_ended);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_behind_q <= 1'b0;
+      rx_behind_q   <= 1'b0;
+    end else begin
+      chan_behind_q <= chan_behind && !chan_pop && !accept;
+      rx_behind_q   <= rx_behind && !rx_pop && !accept;
+    end
+  end
+
   dsd_input_apri_path u_apri (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -555,6 +588,7 @@ module dsd_input_buf
       .ctrl_apri_active         (active_q),
       .ctrl_apri_finish         (finish),
       .ctrl_apri_others_ended   (others_ended),
+      .ctrl_apri_others_busy    (others_busy),
       .ctrl_apri_flush          (jp_flush),
       .ctrl_apri_abandon_framing(abandon_framing_q),
       .ctrl_apri_abandon_timeout(abandon_timeout_q),

@@ -46,6 +46,10 @@ module dsd_input_chan
     output logic chan_ctrl_idle,
     output logic chan_group_ended,
 
+    // Held beat, for the a-priori intake's plain-job rule
+    output logic chan_ctrl_held,
+    output logic chan_ctrl_pop,
+
     // Time-out view of the previous cycle
     output logic chan_ctrl_ready_owed,
     output logic chan_ctrl_fresh,
@@ -136,6 +140,7 @@ module dsd_input_chan
       .ctrl_seq_number         (ctrl_chan_seq),
       .ctrl_seq_plain          (1'b0),
       .ctrl_seq_plain_ended    (1'b0),
+      .ctrl_seq_plain_wait     (1'b0),
       .intake_seq_room         (!lead_stop),
       .intake_seq_misplaced    (head_header != expect_header),
       .intake_seq_final        (final_beat),
@@ -203,12 +208,14 @@ module dsd_input_chan
   end
 
   // FIFO write; a rejected job's beats are only counted
-  assign chan_fifo_valid  = write_beat && !ctrl_chan_reject;
-  assign chan_fifo_data   = hold_data[AXIS_W-1:0];
+  assign chan_fifo_valid = write_beat && !ctrl_chan_reject;
+  assign chan_fifo_data = hold_data[AXIS_W-1:0];
 
   // Job events
-  assign chan_ctrl_done   = (state == INTAKE_DONE);
-  assign chan_ctrl_idle   = (state == INTAKE_IDLE);
+  assign chan_ctrl_done = (state == INTAKE_DONE);
+  assign chan_ctrl_idle = (state == INTAKE_IDLE);
   assign chan_group_ended = (state == INTAKE_DONE) || (state == INTAKE_DROP);
+  assign chan_ctrl_held = hold_valid;
+  assign chan_ctrl_pop = hold_pop;
 
 endmodule

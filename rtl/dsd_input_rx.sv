@@ -42,6 +42,10 @@ module dsd_input_rx
     output logic rx_ctrl_done,
     output logic rx_ctrl_idle,
 
+    // Held beat, for the a-priori intake's plain-job rule
+    output logic rx_ctrl_held,
+    output logic rx_ctrl_pop,
+
     // Time-out view of the previous cycle
     output logic rx_ctrl_ready_owed,
     output logic rx_ctrl_fresh,
@@ -124,16 +128,17 @@ module dsd_input_rx
       .ctrl_seq_number         (ctrl_rx_seq),
       .ctrl_seq_plain          (1'b0),
       .ctrl_seq_plain_ended    (1'b0),
+      .ctrl_seq_plain_wait     (1'b0),
       .intake_seq_room         (1'b1),
       .intake_seq_misplaced    (1'b0),
       .intake_seq_final        (final_re),
       .intake_seq_can_take     (can_push),
       .intake_seq_length_check (1'b1),
       .intake_seq_drop_done    (1'b0),
-      .seq_intake_valid        (),
+      .seq_intake_valid        (rx_ctrl_held),
       .seq_intake_data         (hold_data),
       .seq_intake_last         (),
-      .seq_intake_pop          (),
+      .seq_intake_pop          (rx_ctrl_pop),
       .seq_intake_take         (push_data),
       .seq_intake_state        (state),
       .seq_intake_state_next   (),

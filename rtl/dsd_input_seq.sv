@@ -41,6 +41,7 @@ module dsd_input_seq
     input logic [SEQ_W-1:0] ctrl_seq_number,
     input logic             ctrl_seq_plain,
     input logic             ctrl_seq_plain_ended,
+    input logic             ctrl_seq_plain_wait,
 
     // Checks of the intake on the held beat
     input logic intake_seq_room,
@@ -148,6 +149,9 @@ module dsd_input_seq
             if (head_last) begin
               state_next = INTAKE_WAIT;
             end
+          end else if (ctrl_seq_plain_wait) begin
+            // The other streams may still end the plain job with a beat taken
+            // up to this one, which would make it the next job's beat
           end else if (seq_equal && !ctrl_seq_plain) begin
             if (intake_seq_misplaced) begin
               hold_pop = 1'b1;

@@ -25,12 +25,13 @@ gold-nomatch state
 # The state decodes on the ports are cut points, and prep merges the same
 # compares inside the framing logic with them, so hold_pop takes their logic
 [partition *]
-amend chan_ctrl_done u_seq.hold_pop
-amend chan_ctrl_idle u_seq.hold_pop
+amend chan_ctrl_done hold_pop
+amend chan_ctrl_idle hold_pop
 
 # Wide buses as one partition each
 [collect *]
 group /.*hold_q.*/
+group hold_data
 group s_axis_chan_tdata
 group chan_fifo_data
 

@@ -164,6 +164,7 @@ module tb_input_apri;
       .ctrl_apri_active         (active_q),
       .ctrl_apri_finish         (finish),
       .ctrl_apri_others_ended   (others_ended_q),
+      .ctrl_apri_others_busy    (1'b0),
       .ctrl_apri_flush          (flush_q),
       .ctrl_apri_abandon_framing(abandon_framing_q),
       .ctrl_apri_abandon_timeout(abandon_timeout_q),

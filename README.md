@@ -266,19 +266,6 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   output register into the write data of the reorder buffer's macro. The path
   crosses two units, so no unit layout holds it, and the whole design has not
   been laid out, so its repair has not been seen.
-- An a-priori start beat taken in the same cycle as a plain job's last beat on
-  the channel or sample stream is judged by the plain job, where the interface
-  chapter ("Taking the packet") gives it to the next job. The intake learns that
-  the other packets have ended from their intakes' states, a cycle after that
-  beat, and judging it by the next job would need a combinational path from
-  those intakes into the a-priori TREADY. Only a beat numbered SEQ + W + 1 of
-  the plain job fares differently: it is dropped as stale instead of held.
-  `apri_meet` shows it at offset 0, where the start beat numbered P + W + 1 is
-  taken in the cycle of plain job P's last sample beat and iterative job P + 1,
-  whose own packet follows, ends as OK instead of FRAMING_ERROR with every RE
-  erased (`make test`, seed 1). The test is kept and listed in the Makefile's
-  `KNOWN_ISSUES`. Offsets -2, -1, 1 and 2 pass. The fuzz test draws no a-priori
-  number that this case would judge differently.
 - On the model, iterative detection with the start path and the same-bit
   reference (detection chapter, "Start path" and "Stage 2 with a-priori
   values") gives I_E 0.9593, 0.9773 and 0.9886 at I_A 0.2, 0.5 and 0.8 on the

@@ -1012,13 +1012,13 @@ equivalent (``dv/mutants/eqy/README.rst``). At most two rows may be waived over
 the whole table, each with its reason in the row.
 
 ``make mutants`` runs every row and then every eqy job. Chosen rows can be run
-on their own, for example ``python3 dv/mutants/mutants.py run M40 M43`` with
+on their own, for example ``python3 dv/mutants/mutants.py run M21 M43`` with
 ``SIM_RUN`` set as in the Makefile.
 
 =========== ======== ====================================== ========= ====================
 Rows        Killed   Proved equivalent                      Waived    Make target
 =========== ======== ====================================== ========= ====================
-44          39       4 (M06, M08, M28 and M43)              1 (M30)   ``make mutants``
+44          38       5 (M06, M08, M28, M43 and M48)         1 (M30)   ``make mutants``
 =========== ======== ====================================== ========= ====================
 
 The latest draw added M40 to M47 for the RTL of iterative detection: three
@@ -1028,5 +1028,9 @@ M40 survived at first. It sets the a-priori intake's started flag in reset,
 and the unit test did not check that flag while reset was asserted. The test
 ``input_apri`` now requires every job event, record and health event of the
 path to stay low in reset, which the mutant breaks. M43 resets a flag of the
-channel intake that is written on entry to its only reading state, and its eqy
-job proves it equivalent.
+intakes' sequence module that is written on entry to its only reading state,
+and its eqy job proves it equivalent in the channel intake. M40 and M42 left
+the table when the a-priori intake's framing moved into the sequence module,
+and a draw for ``input_apri`` added M48 and M49 in their place. M49 is killed,
+and M48, which resets a flag that is read only in the cycle after an accept,
+is proved equivalent by its eqy job.

@@ -170,8 +170,9 @@ malformed iterative descriptors get APRI_SCALE = 0. Stale a-priori packets are
 1, 32,767 or 32,768 jobs old or of a random age from 16 to 65,500. The lowest
 random age is 16 because an earlier job of the batch can judge the packet, and
 to that job a smaller age can be a number within the window. SEQ + W + 1 is not
-drawn on the a-priori stream, because the only case where it matters is the
-known issue of ``apri_meet`` (README, "Known issues"). ``RESULT fuzz_apri``
+drawn on the a-priori stream, because its outcome after a plain job depends on
+the cycle in which its start beat meets the job's last sample beat, which the
+fuzz model does not follow and ``apri_meet`` sweeps instead. ``RESULT fuzz_apri``
 gives the iterative jobs drawn and checked and the count of each a-priori fault
 and data kind.
 
@@ -715,8 +716,7 @@ I_A   I_E, block   I_E, floating point   sign BER of L_D,    sign BER, floating 
 ===== ============ ===================== =================== =========================
 
 ``target_slot_apri`` took 158,533 cycles against 160,000 in ``make test``.
-``apri_meet`` fails at offset 0, where the RTL judges the start beat by the
-plain job. It is a known issue of the README and stays in the suite.
+``apri_meet`` passes at every offset from -2 to +2 (``make test``, seed 1).
 
 The a-priori meeting row "CTRL.ABORT in the cycle an a-priori start beat is
 taken" of the interface chapter is not swept by ``apri_meet``. ``apri_abort``
@@ -1037,12 +1037,14 @@ equivalent (``dv/mutants/eqy/README.rst``). At most two rows may be waived over
 the whole table, each with its reason in the row.
 
 ``make mutants`` runs every row and then every eqy job. Chosen rows can be run
-on their own, for example ``python3 dv/mutants/mutants.py run M40 M43``.
+on their own, for example ``python3 dv/mutants/mutants.py run M21 M43`` with
+``SIM_RUN`` set as in the Makefile.
 
 =========== ======== ====================================== ========= ====================
 Rows        Killed   Proved equivalent                      Waived    Make target
 =========== ======== ====================================== ========= ====================
-47          40       6 (M06, M08, M28, M43, M49 and M50)    1 (M30)   ``make mutants``
+47          39       7 (M06, M08, M28, M43, M49, M50,       1 (M30)   ``make mutants``
+                     M51)
 =========== ======== ====================================== ========= ====================
 
 An earlier draw added M40 to M47 for the RTL of iterative detection: three
@@ -1052,8 +1054,12 @@ M40 survived at first. It sets the a-priori intake's started flag in reset,
 and the unit test did not check that flag while reset was asserted. The test
 ``input_apri`` now requires every job event, record and health event of the
 path to stay low in reset, which the mutant breaks. M43 resets a flag of the
-channel intake that is written on entry to its only reading state, and its eqy
-job proves it equivalent.
+intakes' sequence module that is written on entry to its only reading state,
+and its eqy job proves it equivalent in the channel intake. M40 and M42 left
+the table when the a-priori intake's framing moved into the sequence module,
+and a draw for ``input_apri`` added M51 and M52 in their place. M52 is killed,
+and M51, which resets a flag that is read only in the cycle after an accept,
+is proved equivalent by its eqy job.
 
 The latest draw added M48 to M50 in the engine package
 (``rtl/dsd_engine_pkg.sv``), which holds the functions of the engine's datapath
@@ -1063,7 +1069,8 @@ and two data lines, because the earlier draws leaned to control::
     python3 dv/mutants/mutants.py draw --unit engine --file rtl/dsd_engine_pkg.sv \
         --count 3 --control 1 --seed 1
 
-The table now holds 32 control rows and 15 data rows. M48 keeps the nearest
+With the two rows of the a-priori intake the table now holds 31 control rows
+and 16 data rows. M48 keeps the nearest
 point's I bit where a prior is non-zero when the a-priori point is formed, and
 the engine test fails on the labels of iterative REs. M49 clamps the metric sum
 at ``METRIC_MAX`` also when it equals ``METRIC_MAX``, and M50 widens an operand

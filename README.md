@@ -210,7 +210,7 @@ hold.
 | issue slots beyond the visits of any RE, not counting the passes that prepare an extended level (plain, decided, extended, re-run and resumed runs) | at most 2 | 2 (1 for extended runs) | `make test` (`engine`) |
 | line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 98.70 % of lines, 97.79 % of branches (12 and 18 points excluded), every required cover point of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 47 rows (30 drawn across the units, three of them replaced when their lines were gone, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection and 3 for the engine package), each unit test from its random initial state: 40 killed, M06, M08, M28, M43, M49 and M50 proved equivalent with eqy, M30 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 47 rows (30 drawn across the units, three of them replaced when their lines were gone, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, and 3 for the engine package), each unit test from its random initial state: 39 killed, M06, M08, M28, M43, M49, M50 and M51 proved equivalent with eqy, M30 waived | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 124,242 cells, −84.0 ps (missed), +18.2 ps (run with SYNTH_THREADS=3) | `make synth-engine` |
 | QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | register file alone: cells, setup slack, hold slack | met | 1,847 cells, +1124.1 ps, +28.9 ps | `make synth-unit UNIT=dsd_regs` |
@@ -266,19 +266,6 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   output register into the write data of the reorder buffer's macro. The path
   crosses two units, so no unit layout holds it, and the whole design has not
   been laid out, so its repair has not been seen.
-- An a-priori start beat taken in the same cycle as a plain job's last beat on
-  the channel or sample stream is judged by the plain job, where the interface
-  chapter ("Taking the packet") gives it to the next job. The intake learns that
-  the other packets have ended from their intakes' states, a cycle after that
-  beat, and judging it by the next job would need a combinational path from
-  those intakes into the a-priori TREADY. Only a beat numbered SEQ + W + 1 of
-  the plain job fares differently: it is dropped as stale instead of held.
-  `apri_meet` shows it at offset 0, where the start beat numbered P + W + 1 is
-  taken in the cycle of plain job P's last sample beat and iterative job P + 1,
-  whose own packet follows, ends as OK instead of FRAMING_ERROR with every RE
-  erased (`make test`, seed 1). The test is kept and listed in the Makefile's
-  `KNOWN_ISSUES`. Offsets -2, -1, 1 and 2 pass. The fuzz test draws no a-priori
-  number that this case would judge differently.
 - On the model, iterative detection with the start path and the same-bit
   reference (detection chapter, "Start path" and "Stage 2 with a-priori
   values") gives I_E 0.9593, 0.9773 and 0.9886 at I_A 0.2, 0.5 and 0.8 on the

@@ -73,10 +73,12 @@ Channel stream (``s_axis_chan_*``)
 ----------------------------------
 
 128-bit AXI4-Stream slave with ``tvalid``, ``tready``, ``tdata``, ``tlast`` and
-a 2-bit ``tuser``. A job's channel packet has ``SYM_COUNT * PRB_COUNT * 13``
-beats. For every symbol of the job, and within it every PRB in increasing
-order, there is one header beat followed by three channel matrices of four
-beats each, one matrix per group of four subcarriers.
+a 2-bit ``tuser``. For every symbol of the job, and within it every PRB in
+increasing order, there is one header beat followed by three channel matrices
+of NR beats each, one matrix per group of four subcarriers and one receive
+antenna row per beat. A PRB therefore takes 1 + 3·NR beats (13 at NR = 4 and
+25 at NR = 8), and a job's channel packet has ``SYM_COUNT * PRB_COUNT * (1 +
+3 * NR)`` beats.
 
 ===================== ===========================================================
 Field                 Meaning
@@ -91,9 +93,9 @@ header ``[33]``       The sender's receive antenna count, 0 for four and 1 for
                       eight. Only the packet's first header is checked.
 header ``[63:48]``    Job sequence number. Only the packet's first header is
                       checked.
-matrix beat *r*       Receive antenna *r* (0 to 3) of the group's matrix. Entry
-                      *l* (layer 0 to 3) is in ``[32l+31:32l]``, with I in the
-                      low half and Q in the high half, both signed 16-bit.
+matrix beat *r*       Receive antenna *r* (0 to NR - 1) of the group's matrix.
+                      Entry *l* (layer 0 to 3) is in ``[32l+31:32l]``, with I in
+                      the low half and Q in the high half, both signed 16-bit.
 ===================== ===========================================================
 
 Entries of layers at or above NT are ignored. Other header bits are ignored.
@@ -102,11 +104,21 @@ Received-sample stream (``s_axis_rx_*``)
 ----------------------------------------
 
 128-bit AXI4-Stream slave with ``tvalid``, ``tready``, ``tdata``, ``tlast`` and
-a 17-bit ``tuser``. A job's packet has one beat per RE, ``SYM_COUNT *
-PRB_COUNT * 12`` beats in RE order (symbol, then PRB, then subcarrier). Antenna
-*r* is in ``[32r+31:32r]``, I low and Q high. ``tuser[0]`` is the start bit of
-the packet's first beat and ``tuser[16:1]`` carries the job sequence number on
-that beat. ``tlast`` marks the last beat.
+an 18-bit ``tuser``. The REs come in RE order (symbol, then PRB, then
+subcarrier), and each RE takes NR/4 beats: one beat at NR = 4, and two at
+NR = 8, with antennas 0 to 3 in the first beat and 4 to 7 in the second. A
+job's packet therefore has ``SYM_COUNT * PRB_COUNT * 3 * NR`` beats. Antenna
+*r* is in ``[32q+31:32q]`` of its beat, with q = *r* mod 4, I low and Q high.
+
+==================== ===========================================================
+Field                Meaning
+==================== ===========================================================
+``tuser[0]``         Start bit, set on the first beat of a job's packet only.
+``tuser[16:1]``      Job sequence number, on the first beat.
+``tuser[17]``        The sender's receive antenna count on the first beat, 0 for
+                     four and 1 for eight. Ignored on other beats.
+``tlast``            Set on the last beat of the packet only.
+==================== ===========================================================
 
 A-priori stream (``s_axis_apri_*``)
 -----------------------------------
@@ -281,6 +293,13 @@ MOD entries of interferer layers and ORDER are not checked there. The budget
 check keeps room for a voting RE's two first descents (see the detection
 chapter, "Interference mode").
 
+NR sets the number of receive antennas of the job's input packets, and no
+other check depends on it. NT is at most 4 at either NR, so the detection of
+an RE after the rotation is the same for both. Jobs of both NR can follow each
+other in the ring in any order. An NR code of 2 or 3 is rejected with
+FIELD_ERROR, and the packets of such a job are drained at the lengths of
+NR = 8 (see `Input packets and jobs`_).
+
 Status record
 -------------
 
@@ -318,49 +337,65 @@ Input packets and jobs
 Jobs take their input packets in ring order, one job at a time. A job's input
 starts when the previous job's input has ended: both packets complete, the
 previous job ended early (short packet, time-out, the next job's sequence
-number), or it was rejected and its packets drained. Stream READY is low while no job is
-taking input, so packets that arrive early wait with the sender. The one
-exception is the drop after a failed status write (see `Errors`_).
+number, an NR mismatch), or it was rejected and its packets drained. Stream
+READY is low while no job is taking input, so packets that arrive early wait
+with the sender. The one exception is the drop after a failed status write (see
+`Errors`_).
 
 The two streams are independent, and the sender must drive them so. Either
 stream may lead the other by a fixed amount. Past it, the block holds that
 stream's READY low until the other stream catches up.
 
 The channel stream may lead by two PRBs beyond the group whose samples are
-awaited. Count the job's channel beats from 1 at its start beat, headers
-included, and let r be the number of the job's samples that the block has
-counted, so that group g = ⌊r/4⌋ (from 0) is the one awaited. The block takes
-channel beat n only while
+awaited at NR = 4, and by one PRB at NR = 8. Count the job's channel beats
+from 1 at its start beat, headers included, and let r be the number of the
+job's REs whose samples the block has counted, so that group g = ⌊r/4⌋ (from
+0) is the one awaited. The block takes channel beat n only while
 
-``n ≤ 13 · ⌊g/3⌋ + 4 · (g mod 3) + 31``
+===== =====================================================
+NR    Channel beat n is taken while
+===== =====================================================
+4     ``n ≤ 13 · ⌊g/3⌋ + 4 · (g mod 3) + 31``
+8     ``n ≤ 25 · ⌊g/3⌋ + 8 · (g mod 3) + 34``
+===== =====================================================
 
-which is every beat up to the end of group g and 26 beats more. For example,
-before any sample it takes beats 1 to 31 (PRB 0, PRB 1, and the header and
-first group of PRB 2), and beat 32 waits for the fourth sample. A sample counts
-from the second cycle after the cycle in which the block takes it, and later
-while the y FIFO is full. The lead ends when the job's sample packet ends (at
-its TLAST or a start bit inside it) or the job's input is cut short by a
-time-out or the next job's sequence number, and from then on the rest of the channel
-packet is taken as fast as the block can use it. The lead does not reach into
-the next job: the next job's channel packet waits with the sender until this
-job's input has ended, apart from its first beat, which the block takes and
-holds when it comes right behind this job's last beat. Within the lead, READY
-stays high as long as the QR unit keeps up with the groups; a QR unit that
-falls behind can fill the channel FIFO and hold READY low earlier.
+which is every beat up to the end of group g and one lead more, 26 beats at NR
+= 4 and 25 beats at NR = 8. For example, at NR = 4 the block takes beats 1 to
+31 before any sample (PRB 0, PRB 1, and the header and first group of PRB 2),
+and beat 32 waits for the fourth RE. At NR = 8 it takes beats 1 to 34 before
+any sample (PRB 0, and the header and first group of PRB 1), and beat 35 waits
+for the fourth RE, which is the eighth sample beat. Once REs 0 to 19 have
+counted at NR = 8, group 5 (the last group of PRB 1, ending at beat 50) is
+awaited and the block takes beats up to 75, the end of PRB 2. An RE counts from
+the second cycle after the cycle in which the block takes its last sample beat,
+and later while the y FIFO is full. The lead ends when the job's sample packet
+ends (at its TLAST or a start bit inside it) or the job's input is cut short by
+a time-out or the next job's sequence number, and from then on the rest of the
+channel packet is taken as fast as the block can use it. The lead does not
+reach into the next job: the next job's channel packet waits with the sender
+until this job's input has ended, apart from its first beat, which the block
+takes and holds when it comes right behind this job's last beat. Within the
+lead, READY stays high as long as the QR unit keeps up with the groups; a QR
+unit that falls behind can fill the channel FIFO and hold READY low earlier.
 
-The samples may lead by the y FIFO. The block holds at most 257 samples that
-the rotation has not taken, 256 in the y FIFO and one in the intake, and takes
-the next sample beat in the cycle after the rotation takes one. The rotation
-takes a group's four samples together with the group's QR result, so at the
-ports the sample stream can lead the channel stream by 257 REs plus those of
-the groups that have left the input buffer and not yet reached the rotation.
+The samples may lead by the y FIFO. At either NR the block holds at most 257
+REs that the rotation has not taken, 256 in the y FIFO and one in the intake.
+Each y FIFO entry holds a whole RE of up to eight antennas, and at NR = 8 an
+RE enters the FIFO only once both of its beats are in. While the y FIFO is
+full and the intake holds a whole RE, the sample READY is low, and the block
+takes the next sample beat in the cycle after the rotation takes an RE. The
+rotation takes a group's four REs together with the group's QR result, so at
+the ports the sample stream can lead the channel stream by 257 REs (257·NR/4
+beats) plus those of the groups that have left the input buffer and not yet
+reached the rotation.
 
 Cycles in which the block holds a stream's READY low never count toward the
 time-out, but the other stream's idle cycles do (see below). A sender that
 sends the whole channel packet before the first sample therefore ends as
-INPUT_TIMEOUT when the packet is longer than 31 beats, which is any job with
-SYM_COUNT × PRB_COUNT above 2. A sender that sends every PRB's channel beats
-before that PRB's samples never reaches the lead.
+INPUT_TIMEOUT when the packet is longer than the lead before the first RE, 31
+beats at NR = 4 and 34 at NR = 8. That is any job with SYM_COUNT × PRB_COUNT
+above 2 at NR = 4, and above 1 at NR = 8. A sender that sends every PRB's
+channel beats before that PRB's samples never reaches the lead.
 
 The first beat of a job's packet on each stream must have the start bit, and
 the packet's sequence number is compared with SEQ modulo 2^16. Let d be the
@@ -399,12 +434,42 @@ dropped without an error code. No group of a job leaves the input buffer
 before both of its packets have passed the sequence check, so a FRAMING_ERROR
 job never sends an RE that is not erased.
 
+The start beat of the job's own packet (d = 0) on the channel and sample
+streams also carries the NR that the sender used (header bit [33] and
+``tuser[17]``). The block compares it with the descriptor's NR in the cycle it
+takes the beat. When they differ, the job ends as NR_MISMATCH with every RE
+erased, as for FRAMING_ERROR. It takes no beat from the second cycle after the
+mismatched start beat on, and the rest of both of its packets is drained like
+that of any job that ended early. The NR check is part of the check that lets
+groups leave the input buffer, so an NR_MISMATCH job never sends an RE that is
+not erased. A held start beat is checked by the job that takes it, and a stale
+one is not checked. As an example, job 9 has NR = 4, one symbol and two PRBs
+(26 channel and 24 sample beats), and the front end sends its packets at
+NR = 8 (50 and 48 beats). The job ends at the first of the two start beats
+that the block takes, say the channel one, and sends 24 erased REs with code
+NR_MISMATCH. The channel stream's drain allowance grows by 25 and the sample
+stream's by 24. The sample packet, which starts after the job has ended, is
+dropped as stale by job 10. Note that the allowance is counted at the
+descriptor's NR, so here 24 late beats on each stream lie beyond it and count
+as idle cycles for job 10.
+
 A packet that ends before its length is short: the missing REs leave as
 erasures (LENGTH_ERROR). Beats after the expected length up to TLAST are
 dropped (LENGTH_ERROR). A start bit inside a packet ends the packet as short
 at that point, and the beat with the start bit begins the next packet. A
 channel beat whose header bit does not match its position in the PRB is
 misframed: the rest of the packet is dropped and the job ends as short.
+
+At NR = 8 an RE enters the block whole. When the sample packet is cut between
+the two beats of an RE, the first beat, which the block has taken, is
+discarded, and that RE and every RE after it are missing, as in a short
+packet. The cut can be a TLAST on the RE's first beat, a start bit on the beat
+after it, a time-out, an abort or a reset. A half RE never pairs with a beat
+of the next packet. As an example, a job at NR = 8 with 12 REs (24 beats)
+receives 13 beats and then the start beat of the next job's packet. REs 0 to
+5 are taken, the 13th beat is discarded, REs 6 to 11 are missing, so groups 1
+and 2 are erased, and the job ends as LENGTH_ERROR. The next job takes its
+packet from that start beat.
 
 The time-out counter of the running job counts every cycle in which at least
 one stream still owes the job beats, the block holds that stream's READY high,
@@ -421,27 +486,36 @@ cycle neither count nor restart it:
 
 The drain allowance covers the late rest of the packets of jobs that ended
 early, so that one late packet never times out the jobs behind it. Each stream
-keeps one. When a job's input ends before the job has seen the end (TLAST)
-of its own packet on a stream (time-out, abort, FRAMING_ERROR, a packet cut by
-a start bit, or a rejected descriptor whose drain ends early), the stream's
-allowance grows by the beats still missing to the expected length, and it
-saturates at 2^20 - 1. A packet that ends short at its TLAST adds nothing,
-because no rest of it can follow. During an abort the beats drained for the
-job count as its own. The allowance is cleared when a job takes its own packet
-on that stream (a start beat with d = 0) and by reset. For a rejected
-descriptor the expected lengths come from its raw SYM_COUNT, PRB_COUNT, NS and
-MOD fields as for a valid one, with NS above 4 taken as 4, so a zero count
-gives 0. Beats past the allowance count as idle. As an
-example, with INPUT_TIMEOUT = 4,096 and one-symbol jobs of 273 PRBs (3,276
-sample beats), job J's samples pause after 1,000 beats and J times out. The
-stream's allowance becomes 2,276, so job J + 1 does not count the 2,276 late
-beats of J when they arrive, and takes its own packet behind them.
+keeps one. When a job's input ends before the job has seen the end (TLAST) of
+its own packet on a stream (time-out, abort, FRAMING_ERROR, NR_MISMATCH, a
+packet cut by a start bit, or a rejected descriptor whose drain ends early),
+the stream's allowance grows by the beats still missing to the expected length,
+and it saturates at 2^20 - 1. A first beat of an RE that was discarded at a cut
+counts as taken. A packet that ends short at its TLAST adds nothing, because no
+rest of it can follow. During an abort the beats drained for the job count as
+its own. The allowance is cleared when a job takes its own packet on that
+stream (a start beat with d = 0) and by reset. For a rejected descriptor the
+expected lengths come from its raw SYM_COUNT, PRB_COUNT, NR, NS and MOD fields
+as for a valid one, with NS above 4 taken as 4 and an NR code of 2 or 3 taken
+as NR = 8, so a zero count gives 0. An oversized allowance does no harm,
+because a start beat with d = 0 clears it. Beats past the allowance count as
+idle. As an example, with INPUT_TIMEOUT = 4,096 and one-symbol jobs of 273 PRBs
+(3,276 sample beats), job J's samples pause after 1,000 beats and J times out.
+The stream's allowance becomes 2,276, so job J + 1 does not count the 2,276
+late beats of J when they arrive, and takes its own packet behind them.
 
 When the counter reaches INPUT_TIMEOUT, the job ends as short with code
 INPUT_TIMEOUT, and the rest of its packets is dropped up to TLAST when it
 arrives, or as a stale packet. The expected length on a stream is the
-packet's beat count given with the stream above (``SYM_COUNT * PRB_COUNT *
-13`` channel beats, one sample beat per RE and ⌈L/16⌉ a-priori beats).
+packet's beat count given with the stream above, at the NR of the job's
+descriptor: ``SYM_COUNT * PRB_COUNT * (1 + 3 * NR)`` channel beats, NR/4
+sample beats per RE and ⌈L/16⌉ a-priori beats.
+
+Packet lengths, length errors, the leads and the drain allowance count beats
+at the job's own NR, whereas the sequence window counts jobs and the time-out
+counts cycles. The largest job at NR = 8 (14 symbols of 273 PRBs) has 91,728
+sample and 95,550 channel beats, and every beat count of the block is 17 bits
+wide (``BEAT_COUNT_W``) to hold them.
 
 A rejected descriptor's packets are drained by the same rules, and produce no
 output.
@@ -606,9 +680,12 @@ the rotation uses one up. A beat is used up when the rotation has taken every
 RE with an LLR in it, and a job's last beat when the rotation has taken the
 job's last RE. Beats that the block drops are never held.
 
-The 516 beats hold the a-priori LLRs of at least 257 REs at the largest n of
-32, as many REs as the block holds samples. So a sender that sends an RE's
-a-priori LLRs together with its sample always finds the sample stream held
+The a-priori packet is the same at both NR and carries no NR bit. The block
+pairs an RE's a-priori LLRs with the whole RE and takes them once per RE, so at
+NR = 8 the a-priori FIFO is used up at the same rate in REs as at NR = 4. The
+516 beats hold the a-priori LLRs of at least 257 REs at the largest n of 32, as
+many REs as the block holds samples at either NR. So a sender that sends an
+RE's a-priori LLRs together with its sample always finds the sample stream held
 first, and a time-out never finds an RE with its sample taken and its a-priori
 LLRs held back by the block. As on the other streams, cycles in which the block
 holds the a-priori READY low never count toward the time-out, but idle cycles
@@ -689,6 +766,8 @@ SLVERR or DECERR on a status write   The ring halts as above. The job is not cou
 Short, long or misframed packet      LENGTH_ERROR, missing REs erased
 Sequence number SEQ + 1 to SEQ + W   FRAMING_ERROR, every RE of the job erased,
 before the job's own packet          packet held for its job
+Own start beat with the other NR     NR_MISMATCH, every RE of the job erased,
+                                     packets drained
 Any other sequence number            Packet dropped and counted, job unaffected
 Input time-out                       INPUT_TIMEOUT, missing REs erased
 σ² = 0 or saturation flag            REs of that PRB and symbol erased, code OK
@@ -821,6 +900,8 @@ failed status write and every failed descriptor fetch, once per descriptor
 however many of its beats carry an error. A fetch whose data was discarded (the
 ring halted or an abort started while it was in flight) is not counted, and
 neither is a job that leaves without a status write after a failed one.
+JOBS_BY_CODE has no word for code 7, and NR_MISMATCH_JOBS counts the jobs
+completed with code NR_MISMATCH by the same rule.
 
 Outside aborts every RE of an LLR packet counts exactly once, in DETECTED_RES
 or in ERASED_RES, and ERASED_RES grows by the ERASED_RES of the job's status.

@@ -86,6 +86,7 @@
 #define DSD_REG_ITERATIVE_RES      0x17Cu
 #define DSD_REG_APRI_DROPPED_PACKETS 0x180u
 #define DSD_REG_APRI_CLAMPED_BYTES 0x184u
+#define DSD_REG_NR_MISMATCH_JOBS   0x188u
 
 /* Completion codes */
 #define DSD_STATUS_OK            0u
@@ -95,6 +96,11 @@
 #define DSD_STATUS_FRAMING_ERROR 4u
 #define DSD_STATUS_INPUT_TIMEOUT 5u
 #define DSD_STATUS_ABORTED       6u
+#define DSD_STATUS_NR_MISMATCH   7u
+
+/* Receive antenna counts in the NR field; codes 2 and 3 are rejected */
+#define DSD_NR_4 0u
+#define DSD_NR_8 1u
 
 /* Modulations in the MOD field */
 #define DSD_MOD_QPSK   0u
@@ -124,6 +130,9 @@
 #define DSD_DESC_NI_WORD     1
 #define DSD_DESC_NI_SHIFT    8
 #define DSD_DESC_NI_MASK     0x00000300u
+#define DSD_DESC_NR_WORD     1
+#define DSD_DESC_NR_SHIFT    10
+#define DSD_DESC_NR_MASK     0x00000C00u
 #define DSD_DESC_ORDER_WORD  1
 #define DSD_DESC_ORDER_SHIFT 12
 #define DSD_DESC_ORDER_MASK  0x00001000u

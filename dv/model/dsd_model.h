@@ -12,12 +12,13 @@ namespace dsd {
 
 // Geometry and formats of the shared package
 constexpr int kMaxLayers = 4;
-constexpr int kNumRx = 4;
+constexpr int kMaxRx = 8;      // MAX_RX
+constexpr int kRxPerBeat = 4;  // RX_PER_BEAT, antennas of one sample beat
 constexpr int kNumRbar = 6;
 constexpr int kBitsMax = 8;
 constexpr int kGroupRes = 4;
 constexpr int kGroupsPerPrb = 3;
-constexpr int kBeatsPerPrb = 13;
+constexpr int kMatricesPerPrb = 3;
 constexpr int kCoordFrac = 10;
 constexpr uint32_t kMetricMax = (1u << 24) - 1;
 constexpr uint32_t kDistanceMax = (1u << 16) - 1;
@@ -27,13 +28,20 @@ constexpr int kNumMods = 4;
 constexpr int kNumClsGroups = 16;
 constexpr int kSeqWindow = 8;                   // SEQ_WINDOW
 constexpr uint32_t kDrainMax = (1u << 20) - 1;  // DRAIN_W bits
+constexpr int kRxTuserNrBit = 17;               // RX_TUSER_NR_BIT
+constexpr int kChanHeaderNrBit = 33;            // CHAN_HEADER_NR_BIT
+
+// Receive antennas of a job, and its beats per PRB and symbol on each stream
+inline int rx_count(bool nr8) { return nr8 ? 8 : 4; }
+inline int chan_beats_per_prb(bool nr8) { return 1 + kMatricesPerPrb * rx_count(nr8); }
+inline int rx_beats_per_re(bool nr8) { return rx_count(nr8) / kRxPerBeat; }
 
 // How an RE is searched (run_e)
 enum Run { kRunDecided = 0, kRunExtended = 1, kRunResume = 2 };
 
 // Status codes and erasure reasons
 enum Status { kOk = 0, kFieldError = 1, kBusError = 2, kLengthError = 3,
-              kFramingError = 4, kInputTimeout = 5, kAborted = 6 };
+              kFramingError = 4, kInputTimeout = 5, kAborted = 6, kNrMismatch = 7 };
 constexpr int kEraseSigma0 = 0;
 constexpr int kEraseSaturated = 1;
 constexpr int kEraseMissing = 2;
@@ -211,6 +219,8 @@ struct JobCfg {
   int ns = 0;
   int ni = 0;
   bool order_modified = false;
+  bool nr8 = false;  // set for NR codes 1, 2 and 3
+  int nr_code = 0;
   int mod[kMaxLayers] = {};
   int cand[2] = {};
   int sym_first = 0;
@@ -233,23 +243,25 @@ struct JobCfg {
 struct Group {
   int slot = 0;
   bool last = false;
+  bool nr8 = false;
   int symbol = 0;
   int prb = 0;
   int sub = 0;
   int erase = 0;
   uint32_t sigma2 = 0;
-  Cplx h[kNumRx][kMaxLayers];  // h[r][l]
+  Cplx h[kMaxRx][kMaxLayers];  // h[r][l]
 };
 
 struct QrOut {
   int slot = 0;
   bool last = false;
+  bool nr8 = false;
   int symbol = 0;
   int prb = 0;
   int sub = 0;
   int erase = 0;
   int perm[kMaxLayers] = {};
-  Cplx filt[kMaxLayers][kNumRx];  // filt[k][r]
+  Cplx filt[kMaxLayers][kMaxRx];  // filt[k][r]
   int filt_exp[kMaxLayers] = {};
   Cplx rbar[kNumRbar];
   int weight[kMaxLayers] = {};
@@ -259,7 +271,8 @@ struct QrOut {
 
 struct Rx {
   int slot = 0;
-  Cplx y[kNumRx];
+  bool nr8 = false;
+  Cplx y[kMaxRx];
 };
 
 // Constellation and labels
@@ -433,7 +446,8 @@ enum HealthCounter {
   kHealthStalePackets = 30,
   kHealthIterativeRes = 31,
   kHealthApriDroppedPackets = 32,
-  kHealthApriClampedBytes = 33
+  kHealthApriClampedBytes = 33,
+  kHealthNrMismatchJobs = 34
 };
 
 // What one RE adds, with its group and PRB header on the first RE of each;
@@ -497,7 +511,7 @@ struct HealthEvent {
   bool header_open = false;   // counted or not, as the specification allows either
   uint32_t sigma2 = 0;
   bool sat_flag = false;
-  const StreamBeat* sample = nullptr;  // null when the RE's sample is missing
+  const Rx* sample = nullptr;  // null when the RE's sample is missing
   bool erased = false;
   bool saturated = false;
   const Result* result = nullptr;  // null for an erased RE

@@ -214,7 +214,7 @@ void dsd_model_push_chan(const svBitVecVal* data, svBit last, const svBitVecVal*
 
 void dsd_model_push_rx(const svBitVecVal* data, svBit last, const svBitVecVal* user) {
   uint32_t words[4] = {data[0], data[1], data[2], data[3]};
-  job_model().push_rx(words, last != 0, user[0] & 0x1FFFFu);
+  job_model().push_rx(words, last != 0, user[0] & 0x3FFFFu);
 }
 
 void dsd_model_push_apri(const svBitVecVal* data, svBit last, const svBitVecVal* user) {

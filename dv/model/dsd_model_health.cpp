@@ -29,13 +29,8 @@ void health_note_re(JobResult& res, const HealthEvent& event) {
     // specification does not say whether a saturated ȳ there adds ERASE_NUMERIC.
     bool open = false;
     if (!numeric && group.erase != 0 && event.sample) {
-      Rx sample;
-      for (int r = 0; r < kNumRx; r++) {
-        sample.y[r].re = int16_t(event.sample->data[r] & 0xFFFF);
-        sample.y[r].im = int16_t(event.sample->data[r] >> 16);
-      }
       Cplx ybar[kMaxLayers];
-      rotate(group, sample, event.nt, ybar, open);
+      rotate(group, *event.sample, event.nt, ybar, open);
     }
     add(kHealthNumericErasedRes, numeric, numeric || open);
   } else {
@@ -114,13 +109,14 @@ void health_of_job(const JobResult& res, int res_count, uint64_t low[kHealthWord
   }
   if (res_count >= 0 || !res.done) return;
 
-  // One of the codes that a legal timing gives
+  // One of the codes that a legal timing gives; code 7 has a word of its own
   int codes = 0;
-  for (int code = kOk; code <= kAborted; code++) codes += (res.code_mask >> code) & 1;
-  for (int code = kOk; code <= kAborted; code++) {
+  for (int code = kOk; code <= kNrMismatch; code++) codes += (res.code_mask >> code) & 1;
+  for (int code = kOk; code <= kNrMismatch; code++) {
     if (!((res.code_mask >> code) & 1)) continue;
-    high[kHealthJobsByCode + code] += 1;
-    if (codes == 1) low[kHealthJobsByCode + code] += 1;
+    const int word = code == kNrMismatch ? kHealthNrMismatchJobs : kHealthJobsByCode + code;
+    high[word] += 1;
+    if (codes == 1) low[word] += 1;
   }
 }
 

@@ -32,7 +32,8 @@ struct ReState {
   size_t group = 0;
   bool erased = false;
   bool saturated = false;
-  const StreamBeat* sample = nullptr;
+  bool has_sample = false;
+  Rx sample;
   Task task;
   Result result;
   bool voter = false;
@@ -40,6 +41,12 @@ struct ReState {
   Park park;
 };
 bool header_bit(const StreamBeat& beat) { return (beat.user & 2u) != 0; }
+
+// The sender's NR bit on a start beat: header bit 33 of the channel, TUSER bit 17 of the samples
+bool nr_bit(const StreamBeat& beat, bool is_chan) {
+  if (is_chan) return ((beat.data[kChanHeaderNrBit / 32] >> (kChanHeaderNrBit % 32)) & 1u) != 0;
+  return ((beat.user >> kRxTuserNrBit) & 1u) != 0;
+}
 
 }  // namespace
 
@@ -50,6 +57,8 @@ JobCfg decode_descriptor(const uint32_t desc[16], bool interference) {
   c.ns = int(field(desc, 1, 4, 3));
   c.ni = int(field(desc, 1, 8, 2));
   c.order_modified = field(desc, 1, 12, 1) != 0;
+  c.nr_code = int(field(desc, 1, 10, 2));
+  c.nr8 = c.nr_code != 0;
   for (int l = 0; l < kMaxLayers; l++) c.mod[l] = int(field(desc, 1, 16 + 2 * l, 2));
   c.cand[0] = int(field(desc, 1, 24, 4));
   c.cand[1] = int(field(desc, 1, 28, 4));
@@ -78,6 +87,7 @@ JobCfg decode_descriptor(const uint32_t desc[16], bool interference) {
   bad |= c.nt < 1 || c.nt > kMaxLayers;
   bad |= c.ns < 1 || c.ns > c.nt;
   bad |= c.ni > 2 || c.ns + c.ni != c.nt;
+  bad |= c.nr_code > 1;
   for (int i = 0; i < std::min(c.ni, 2); i++) {
     int count = 0;
     for (int m = 0; m < kNumMods; m++) count += (c.cand[i] >> m) & 1;
@@ -140,6 +150,8 @@ struct JobModel::Parse {
   bool timeout = false;
   bool cut = false;  // the job's input ended on another stream
   bool cut_by_start = false;
+  bool nr_mismatch = false;
+  bool nr_cut = false;  // the mismatched packet goes on after the start beat
   int stale = 0;
   std::vector<size_t> stale_at;  // start beats of the stale packets
 };
@@ -189,7 +201,7 @@ void JobModel::push_rx(const uint32_t data[4], bool last, uint32_t user) {
   StreamBeat beat;
   std::copy(data, data + 4, beat.data);
   beat.last = last;
-  beat.user = user & 0x1FFFFu;
+  beat.user = user & 0x3FFFFu;
   rx_.push_back(beat);
   stamp_[kStreamRx].push_back(cycles_);
 }
@@ -361,7 +373,9 @@ bool JobModel::parse_stream(const Job& job, bool is_chan, size_t start, Parse& o
   const size_t cut_at = job.cut ? job.cut_pos[stream] : no_limit;
   const size_t limit = std::min(timeout_at, cut_at);
   const size_t units = size_t(std::max(job.cfg.sym_count, 0)) * size_t(std::max(job.cfg.prb_count, 0));
-  const size_t expected = units * (is_chan ? kBeatsPerPrb : kGroupsPerPrb * kGroupRes);
+  const size_t chan_per_prb = size_t(chan_beats_per_prb(job.cfg.nr8));
+  const size_t rx_per_prb = size_t(kGroupsPerPrb * kGroupRes * rx_beats_per_re(job.cfg.nr8));
+  const size_t expected = units * (is_chan ? chan_per_prb : rx_per_prb);
   out = Parse();
   out.expected = int(expected);
   size_t pos = start;
@@ -422,9 +436,20 @@ bool JobModel::parse_stream(const Job& job, bool is_chan, size_t start, Parse& o
     if (hit_limit) return at_limit();
   }
 
-  // Take it
+  // Take it. A start beat with the other NR ends the job there; with cycles the
+  // cut decides how far its streams went, and without them the rest of the
+  // mismatched packet is left to be dropped behind the job.
   out.started = true;
   out.first = pos;
+  if (seq_known && nr_bit(q[pos], is_chan) != job.cfg.nr8) {
+    out.nr_mismatch = true;
+    if (!job.cut && pos < limit) {
+      out.received = 1;
+      out.nr_cut = !q[pos].last;
+      out.end = pos + 1;
+      return true;
+    }
+  }
   size_t taken = 0;
   while (true) {
     if (pos >= limit) return at_limit();
@@ -448,7 +473,7 @@ bool JobModel::parse_stream(const Job& job, bool is_chan, size_t start, Parse& o
     }
     const StreamBeat& beat = q[pos];
     if (taken < expected) {
-      if (is_chan && header_bit(beat) != (taken % kBeatsPerPrb == 0)) {
+      if (is_chan && header_bit(beat) != (taken % chan_per_prb == 0)) {
         out.length_error = true;
         pos++;
         if (!drop_rest(beat.last)) return false;
@@ -614,6 +639,7 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx, const Ap
     if (chan.framing_error || rx.framing_error) mask |= 1 << kFramingError;
     if (chan.length_error || rx.length_error) mask |= 1 << kLengthError;
     if (chan.timeout || rx.timeout) mask |= 1 << kInputTimeout;
+    if (chan.nr_mismatch || rx.nr_mismatch) mask |= 1 << kNrMismatch;
     if (res.iterative) {
       if (apri.framing_error) mask |= 1 << kFramingError;
       if (apri.length_error) mask |= 1 << kLengthError;
@@ -625,7 +651,7 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx, const Ap
     res.code_mask = mask;
     res.code = 0;
     while (!((mask >> res.code) & 1)) res.code++;
-    bool all_erased = (mask >> kFramingError) & 1;
+    bool all_erased = ((mask >> kFramingError) & 1) || ((mask >> kNrMismatch) & 1);
 
     // A-priori records in RE order from the kept beats; an RE without all its n LLRs is missing
     const int per_re = llrs_per_re(cfg);
@@ -637,7 +663,12 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx, const Ap
       return value == -128 ? -127 : value;
     };
 
-    // Channel groups through the QR unit and REs through the rotation, in RE order
+    // Channel groups through the QR unit and REs through the rotation, in RE order.
+    // Only whole REs count, so the first beat of an RE cut at NR = 8 is discarded.
+    const int nr = rx_count(cfg.nr8);
+    const int chan_per_prb = chan_beats_per_prb(cfg.nr8);
+    const int rx_per_re = rx_beats_per_re(cfg.nr8);
+    const int res_received = rx.received / rx_per_re;
     const int group_count = cfg.sym_count * cfg.prb_count * kGroupsPerPrb;
     std::vector<QrOut> groups(size_t(std::max(group_count, 0)));
     std::vector<GroupInput> inputs(groups.size());
@@ -646,27 +677,28 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx, const Ap
     for (int s = 0; s < cfg.sym_count; s++) {
       for (int p = 0; p < cfg.prb_count; p++) {
         int unit = s * cfg.prb_count + p;
-        size_t header_beat = chan.first + size_t(unit) * kBeatsPerPrb;
-        bool header_ok = chan.received > unit * kBeatsPerPrb;
+        size_t header_beat = chan.first + size_t(unit) * size_t(chan_per_prb);
+        bool header_ok = chan.received > unit * chan_per_prb;
         uint32_t sigma2 = header_ok ? chan_[header_beat].data[0] : 0;
         bool sat_flag = header_ok && (chan_[header_beat].data[1] & 1u);
         for (int g = 0; g < kGroupsPerPrb; g++) {
-          int matrix = unit * kBeatsPerPrb + 1 + 4 * g;
-          bool group_ok = chan.received >= matrix + 4;
+          int matrix = unit * chan_per_prb + 1 + nr * g;
+          bool group_ok = chan.received >= matrix + nr;
           Group group;
+          group.nr8 = cfg.nr8;
           group.last = unit == cfg.sym_count * cfg.prb_count - 1 && g == kGroupsPerPrb - 1;
           group.symbol = cfg.sym_first + s;
           group.prb = cfg.prb_first + p;
           group.sub = g;
           group.sigma2 = sigma2;
           // A group with any missing sample is erased whole (design chapter, group and RE flow)
-          bool samples_ok = rx.received >= re_index + kGroupRes;
+          bool samples_ok = res_received >= re_index + kGroupRes;
           if (!group_ok || !samples_ok) group.erase |= 1 << kEraseMissing;
           if (group_ok && sigma2 == 0) group.erase |= 1 << kEraseSigma0;
           if (group_ok && sat_flag) group.erase |= 1 << kEraseSaturated;
           if (all_erased) group.erase |= 1 << kEraseFraming;
           if (group_ok) {
-            for (int r = 0; r < kNumRx; r++)
+            for (int r = 0; r < nr; r++)
               for (int l = 0; l < cfg.nt; l++) group.h[r][l] = half_words(chan_[chan.first + size_t(matrix + r)].data[l]);
           }
           size_t index = size_t(unit * kGroupsPerPrb + g);
@@ -678,7 +710,14 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx, const Ap
             ReState& st = states[size_t(re_index)];
             st.group = index;
             st.erased = qr_out.erase != 0;
-            if (re_index < rx.received) st.sample = &rx_[rx.first + size_t(re_index)];
+            if (re_index < res_received) {
+              st.has_sample = true;
+              st.sample.nr8 = cfg.nr8;
+              for (int r = 0; r < nr; r++) {
+                const StreamBeat& beat = rx_[rx.first + size_t(re_index * rx_per_re + r / kRxPerBeat)];
+                st.sample.y[r] = half_words(beat.data[r % kRxPerBeat]);
+              }
+            }
 
             // The record in layer order, and in level order by the group's permutation
             ApriRec record;
@@ -695,9 +734,7 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx, const Ap
               res.apri_levels.push_back(levels);
             }
             if (st.erased) continue;
-            Rx sample;
-            for (int r = 0; r < kNumRx; r++) sample.y[r] = half_words(st.sample->data[r]);
-            rotate(qr_out, sample, cfg.nt, st.task.ybar, st.saturated);
+            rotate(qr_out, st.sample, cfg.nt, st.task.ybar, st.saturated);
             st.erased = st.saturated || record.missing;
             if (st.erased) continue;
             st.task = base_task(cfg, qr_out, st.task.ybar);
@@ -736,7 +773,7 @@ void JobModel::finish_job(Job& job, const Parse& chan, const Parse& rx, const Ap
       event.header_open = in.group_ok && all_erased;
       event.sigma2 = in.sigma2;
       event.sat_flag = in.sat_flag;
-      event.sample = st.sample;
+      event.sample = st.has_sample ? &st.sample : nullptr;
       event.erased = st.erased;
       event.saturated = st.saturated;
       event.result = st.erased ? nullptr : &st.result;
@@ -831,8 +868,8 @@ int JobModel::run() {
 
     // Drain allowance: a stream whose own packet started is cleared, and one
     // that ended before the expected length adds the beats still missing
-    const bool ends[3] = {chan.timeout || chan.cut || chan.framing_error || chan.cut_by_start,
-                          rx.timeout || rx.cut || rx.framing_error || rx.cut_by_start,
+    const bool ends[3] = {chan.timeout || chan.cut || chan.framing_error || chan.cut_by_start || chan.nr_cut,
+                          rx.timeout || rx.cut || rx.framing_error || rx.cut_by_start || rx.nr_cut,
                           apri.timeout || apri.cut || apri.framing_error || apri.cut_by_start || apri.cut_by_abort};
     const bool started[3] = {chan.started, rx.started, apri.started && job.cfg.apri};
     // A rejected descriptor's a-priori packet is drained whole, and its length
@@ -857,8 +894,8 @@ int JobModel::run() {
 }
 
 // A running job that meets a start beat numbered SEQ + 1 to SEQ + W before
-// its own packet on a stream ends there, and its other streams stop where
-// they stand in this cycle. A job that finds such a beat held when it becomes
+// its own packet on a stream, or its own start beat with the other NR, ends
+// there, and its other streams stop where they stand in this cycle. A job that finds such a beat held when it becomes
 // the running job judges it when its input starts in the block, which the
 // ports show by a beat that the job takes or drops, or by READY rising after
 // a cycle in which no stream was ready, since no input is taken between two
@@ -869,10 +906,11 @@ bool JobModel::cut_on_held_beat(Job& job, bool was_running, bool input_running) 
   ApriParse apri;
   size_t held_at[3];
   bool held[3] = {};
+  // A start beat with the other NR ends the job like a held beat, but it is the job's own
   for (int s = 0; s < 2; s++) {
-    held[s] = parse_stream(job, s == kStreamChan, s == kStreamChan ? chan_pos_ : rx_pos_, parses[s]) &&
-              parses[s].framing_error;
-    held_at[s] = parses[s].end;
+    const bool decided = parse_stream(job, s == kStreamChan, s == kStreamChan ? chan_pos_ : rx_pos_, parses[s]);
+    held[s] = decided && (parses[s].framing_error || parses[s].nr_mismatch);
+    held_at[s] = parses[s].framing_error ? parses[s].end : parses[s].first;
   }
   held[kStreamApri] = job.cfg.apri && parse_apri(job, apri_pos_, apri) && apri.framing_error;
   held_at[kStreamApri] = apri.end;

@@ -75,7 +75,8 @@ package dsd_model_pkg;
     output bit [$bits(llr_out_t)-1:0] llr_out
   );
 
-  // Triangle, weights and filter of one channel group
+  // Triangle, weights and filter of one channel group, over four or eight
+  // antenna rows as group.nr8 says
   import "DPI-C" function void dsd_model_qr(
     input bit [$bits(group_t)-1:0] group,
     input bit [$bits(job_cfg_t)-1:0] cfg,
@@ -83,7 +84,8 @@ package dsd_model_pkg;
     output bit [$bits(qr_out_t)-1:0] result
   );
 
-  // ybar of one RE from its group's filter
+  // ybar of one RE from its group's filter, summed over the antennas of
+  // group.nr8
   import "DPI-C" function void dsd_model_rotate(
     input bit [$bits(qr_out_t)-1:0] group,
     input bit [$bits(rx_t)-1:0] rx,

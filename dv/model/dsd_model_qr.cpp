@@ -70,6 +70,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
   QrOut out;
   out.slot = group.slot;
   out.last = group.last;
+  out.nr8 = group.nr8;
   out.symbol = group.symbol;
   out.prb = group.prb;
   out.sub = group.sub;
@@ -77,6 +78,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
   if (group.sigma2 == 0 || group.erase != 0) return out;
 
   const int n = std::min(std::max(cfg.nt, 1), kMaxLayers);
+  const int nr = rx_count(group.nr8);
   const int64_t sigma2 = group.sigma2;
   const int ill = ill_cond & 0xFFFF;
   Sat sat;
@@ -100,7 +102,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
 
   // Scaled channel
   int b = 15;
-  for (int r = 0; r < kNumRx; r++) {
+  for (int r = 0; r < nr; r++) {
     for (int l = 0; l < n; l++) {
       for (int64_t x : {group.h[r][l].re, group.h[r][l].im}) {
         int nb = x >= 0 ? 15 - bitlen(x) : 15 - bitlen(-x - 1);
@@ -115,8 +117,8 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
     k0 = std::min(k0, e_mod[l]);
   }
   const int c = b + k0;
-  Cplx hs[kNumRx][kMaxLayers];
-  for (int r = 0; r < kNumRx; r++) {
+  Cplx hs[kMaxRx][kMaxLayers];
+  for (int r = 0; r < nr; r++) {
     for (int l = 0; l < n; l++) {
       int64_t abar = kAbar[fold[l]];
       int s = 16 + e_mod[l] - k0;
@@ -130,7 +132,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
   for (int l = 0; l < n; l++) {
     for (int m = l; m < n; m++) {
       Cplx sum;
-      for (int r = 0; r < kNumRx; r++) {
+      for (int r = 0; r < nr; r++) {
         Cplx p = cmul(conj(hs[r][l]), hs[r][m]);
         sum.re += p.re;
         sum.im += p.im;
@@ -246,11 +248,11 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
   }
 
   // Filter; a dropped row raises no flag
-  Cplx e_row[kMaxLayers][kNumRx];
+  Cplx e_row[kMaxLayers][kMaxRx];
   Sat dropped_sat;
   for (int k = 0; k < n; k++) {
     Sat& row_sat = out.drop[k] ? dropped_sat : sat;
-    for (int r = 0; r < kNumRx; r++) {
+    for (int r = 0; r < nr; r++) {
       Cplx sum;
       for (int j = 0; j < k; j++) {
         Cplx p = cmul(conj(out.rbar[rbar_index(j, k)]), e_row[j][r]);
@@ -261,9 +263,9 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
       e_row[k][r].re = row_sat(h.re - rnd(sum.re, 10), 18);
       e_row[k][r].im = row_sat(h.im - rnd(sum.im, 10), 18);
     }
-    Cplx pk[kNumRx];
+    Cplx pk[kMaxRx];
     int64_t peak_p = 0;
-    for (int r = 0; r < kNumRx; r++) {
+    for (int r = 0; r < nr; r++) {
       pk[r].re = e_row[k][r].re * q[k];
       pk[r].im = e_row[k][r].im * q[k];
       peak_p = std::max({peak_p, pk[r].re < 0 ? -pk[r].re : pk[r].re, pk[r].im < 0 ? -pk[r].im : pk[r].im});
@@ -272,7 +274,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
     int s = std::min(std::max(base - (bitlen(peak_p) - 14), 0), 63);
     int t = base - s;
     out.filt_exp[k] = s;
-    for (int r = 0; r < kNumRx; r++) {
+    for (int r = 0; r < nr; r++) {
       // A long left shift saturates anyway, so it is cut short to stay in range
       int tt = std::max(t, -20);
       out.filt[k][r].re = row_sat(rnd(pk[r].re, tt), 16);
@@ -286,7 +288,7 @@ QrOut qr(const Group& group, const JobCfg& cfg, int ill_cond) {
     out.weight[k] = 0;
     out.factor[k] = 0;
     out.filt_exp[k] = 0;
-    for (int r = 0; r < kNumRx; r++) out.filt[k][r] = Cplx();
+    for (int r = 0; r < nr; r++) out.filt[k][r] = Cplx();
     for (int j = 0; j < n; j++)
       if (j != k) out.rbar[rbar_index(std::min(j, k), std::max(j, k))] = Cplx();
   }

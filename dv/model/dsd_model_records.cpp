@@ -153,12 +153,13 @@ template <class V>
 void visit_group(V& v, Group& g) {
   v.field(1, g.slot);
   v.field(1, g.last);
+  v.field(1, g.nr8);
   v.field(4, g.symbol);
   v.field(9, g.prb);
   v.field(2, g.sub);
   v.field(6, g.erase);
   v.field(32, g.sigma2);
-  for (int r = kNumRx - 1; r >= 0; r--)
+  for (int r = kMaxRx - 1; r >= 0; r--)
     for (int l = kMaxLayers - 1; l >= 0; l--) visit_cplx(v, g.h[r][l]);
 }
 
@@ -170,6 +171,7 @@ void visit_job_cfg(V& v, JobCfg& c) {
   v.field(3, c.ns);
   v.field(2, c.ni);
   v.field(1, c.order_modified);
+  v.field(1, c.nr8);
   for (int l = kMaxLayers - 1; l >= 0; l--) v.field(2, c.mod[l]);
   for (int i = 1; i >= 0; i--) v.field(4, c.cand[i]);
   v.field(4, c.sym_first);
@@ -191,13 +193,14 @@ template <class V>
 void visit_qr_out(V& v, QrOut& o) {
   v.field(1, o.slot);
   v.field(1, o.last);
+  v.field(1, o.nr8);
   v.field(4, o.symbol);
   v.field(9, o.prb);
   v.field(2, o.sub);
   v.field(6, o.erase);
   for (int k = kMaxLayers - 1; k >= 0; k--) v.field(2, o.perm[k]);
   for (int k = kMaxLayers - 1; k >= 0; k--)
-    for (int r = kNumRx - 1; r >= 0; r--) visit_cplx(v, o.filt[k][r]);
+    for (int r = kMaxRx - 1; r >= 0; r--) visit_cplx(v, o.filt[k][r]);
   for (int k = kMaxLayers - 1; k >= 0; k--) v.field(6, o.filt_exp[k]);
   for (int i = kNumRbar - 1; i >= 0; i--) visit_cplx(v, o.rbar[i]);
   for (int k = kMaxLayers - 1; k >= 0; k--) v.field(16, o.weight[k]);
@@ -208,7 +211,8 @@ void visit_qr_out(V& v, QrOut& o) {
 template <class V>
 void visit_rx(V& v, Rx& x) {
   v.field(1, x.slot);
-  for (int r = kNumRx - 1; r >= 0; r--) visit_cplx(v, x.y[r]);
+  v.field(1, x.nr8);
+  for (int r = kMaxRx - 1; r >= 0; r--) visit_cplx(v, x.y[r]);
 }
 
 template <class V>

@@ -7,10 +7,11 @@ namespace dsd {
 
 void rotate(const QrOut& group, const Rx& rx, int nt, Cplx ybar[kMaxLayers], bool& saturated) {
   saturated = false;
+  const int nr = rx_count(group.nr8);
   for (int k = 0; k < kMaxLayers; k++) {
     int64_t acc_re = 0;
     int64_t acc_im = 0;
-    for (int r = 0; r < kNumRx; r++) {
+    for (int r = 0; r < nr; r++) {
       const Cplx& f = group.filt[k][r];
       const Cplx& y = rx.y[r];
       acc_re += f.re * y.re - f.im * y.im;

@@ -102,8 +102,11 @@ int main(int argc, char** argv) {
   for (int w = 0; w < 16; w++) desc[w] = desc_words[size_t(w)].w[0];
   JobCfg cfg = decode_descriptor(desc);
   const int res = cfg.sym_count * cfg.prb_count * kGroupsPerPrb * kGroupRes;
-  if (cfg.reject || cfg.ni != 0 || !cfg.apri || int(rx.size()) < res || int(apri.size()) < res ||
-      int(chan.size()) < cfg.sym_count * cfg.prb_count * kBeatsPerPrb) {
+  const int nr = rx_count(cfg.nr8);
+  const int chan_per_prb = chan_beats_per_prb(cfg.nr8);
+  const int rx_per_re = rx_beats_per_re(cfg.nr8);
+  if (cfg.reject || cfg.ni != 0 || !cfg.apri || int(rx.size()) < res * rx_per_re || int(apri.size()) < res ||
+      int(chan.size()) < cfg.sym_count * cfg.prb_count * chan_per_prb) {
     std::fprintf(stderr, "case %s is not a complete plain-mode iterative job\n", dir.c_str());
     return 2;
   }
@@ -131,19 +134,22 @@ int main(int argc, char** argv) {
   std::vector<bool> all_erased;
   int e = 0;
   for (int unit = 0; unit < cfg.sym_count * cfg.prb_count; unit++) {
-    const Beat& header = chan[size_t(unit * kBeatsPerPrb)];
+    const Beat& header = chan[size_t(unit * chan_per_prb)];
     for (int g = 0; g < kGroupsPerPrb; g++) {
       Group group;
+      group.nr8 = cfg.nr8;
       group.sigma2 = header.w[0];
       if (group.sigma2 == 0) group.erase |= 1 << kEraseSigma0;
       if (header.w[1] & 1u) group.erase |= 1 << kEraseSaturated;
-      for (int r = 0; r < kNumRx; r++)
+      for (int r = 0; r < nr; r++)
         for (int l = 0; l < cfg.nt; l++)
-          group.h[r][l] = half_words(chan[size_t(unit * kBeatsPerPrb + 1 + 4 * g + r)].w[l]);
+          group.h[r][l] = half_words(chan[size_t(unit * chan_per_prb + 1 + nr * g + r)].w[l]);
       QrOut qr_out = qr(group, cfg, 0x10);
       for (int i = 0; i < kGroupRes; i++, e++) {
         Rx sample;
-        for (int r = 0; r < kNumRx; r++) sample.y[r] = half_words(rx[size_t(e)].w[r]);
+        sample.nr8 = cfg.nr8;
+        for (int r = 0; r < nr; r++)
+          sample.y[r] = half_words(rx[size_t(e * rx_per_re + r / kRxPerBeat)].w[r % kRxPerBeat]);
         bool saturated = false;
         rotate(qr_out, sample, cfg.nt, task.ybar, saturated);
         std::string line;
@@ -203,11 +209,12 @@ int main(int argc, char** argv) {
     JobModel m;
     m.push_desc(desc);
     for (size_t n = 0; n < chan.size(); n++) {
-      uint32_t user = (n == 0 ? 1u : 0u) | (n % kBeatsPerPrb == 0 ? 2u : 0u);
+      uint32_t user = (n == 0 ? 1u : 0u) | (n % size_t(chan_per_prb) == 0 ? 2u : 0u);
       m.push_chan(chan[n].w, n + 1 == chan.size(), user);
     }
     for (size_t n = 0; n < rx.size(); n++)
-      m.push_rx(rx[n].w, n + 1 == rx.size(), n == 0 ? 1u | uint32_t(cfg.seq) << 1 : 0u);
+      m.push_rx(rx[n].w, n + 1 == rx.size(),
+                n == 0 ? 1u | uint32_t(cfg.seq) << 1 | uint32_t(cfg.nr8) << kRxTuserNrBit : 0u);
     for (const StreamBeat& b : apri_stream) m.push_apri(b.data, b.last, b.user);
     if (m.run() != 1) {
       std::fprintf(stderr, "%s: the job-level model did not complete the job\n", dir.c_str());

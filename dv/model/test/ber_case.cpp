@@ -85,8 +85,13 @@ int main(int argc, char** argv) {
   for (int w = 0; w < 16; w++) desc[w] = desc_words[size_t(w)].w[0];
   JobCfg cfg = decode_descriptor(desc);
   const int res = cfg.sym_count * cfg.prb_count * kGroupsPerPrb * kGroupRes;
-  if (int(rx.size()) < res || int(sent.size()) < res || (have_ml && int(ml.size()) < res) ||
-      int(chan.size()) < cfg.sym_count * cfg.prb_count * kBeatsPerPrb) {
+  const int nr = rx_count(cfg.nr8);
+  const int chan_per_prb = chan_beats_per_prb(cfg.nr8);
+  const int rx_per_re = rx_beats_per_re(cfg.nr8);
+  const int rx_beats = res * rx_per_re;
+  const int chan_beats = cfg.sym_count * cfg.prb_count * chan_per_prb;
+  if (int(rx.size()) < rx_beats || int(sent.size()) < res || (have_ml && int(ml.size()) < res) ||
+      int(chan.size()) < chan_beats) {
     std::fprintf(stderr, "case files in %s are incomplete\n", dir.c_str());
     return 2;
   }
@@ -103,13 +108,13 @@ int main(int argc, char** argv) {
     JobModel model;
     model.config(0x10, 0x10000);
     model.push_desc(desc);
-    for (size_t n = 0; n < size_t(cfg.sym_count * cfg.prb_count * kBeatsPerPrb); n++) {
-      uint32_t user = (n % kBeatsPerPrb == 0 ? 2u : 0u) | (n == 0 ? 1u : 0u);
-      model.push_chan(chan[n].w, n + 1 == size_t(cfg.sym_count * cfg.prb_count * kBeatsPerPrb), user);
+    for (int n = 0; n < chan_beats; n++) {
+      uint32_t user = (n % chan_per_prb == 0 ? 2u : 0u) | (n == 0 ? 1u : 0u);
+      model.push_chan(chan[size_t(n)].w, n + 1 == chan_beats, user);
     }
-    for (int n = 0; n < res; n++) {
-      uint32_t user = n == 0 ? (1u | (uint32_t(cfg.seq) << 1)) : 0u;
-      model.push_rx(rx[size_t(n)].w, n + 1 == res, user);
+    for (int n = 0; n < rx_beats; n++) {
+      uint32_t user = n == 0 ? (1u | (uint32_t(cfg.seq) << 1) | (uint32_t(cfg.nr8) << kRxTuserNrBit)) : 0u;
+      model.push_rx(rx[size_t(n)].w, n + 1 == rx_beats, user);
     }
     if (model.run() != 1 || !model.result(0).has_packet) {
       std::fprintf(stderr, "the job did not complete in the model\n");
@@ -148,19 +153,22 @@ int main(int argc, char** argv) {
     task.lmax = cfg.lmax;
     int e = 0;
     for (int unit = 0; unit < cfg.sym_count * cfg.prb_count; unit++) {
-      const Beat& header = chan[size_t(unit * kBeatsPerPrb)];
+      const Beat& header = chan[size_t(unit * chan_per_prb)];
       for (int g = 0; g < kGroupsPerPrb; g++) {
         Group group;
+        group.nr8 = cfg.nr8;
         group.sigma2 = header.w[0];
         if (group.sigma2 == 0) group.erase |= 1 << kEraseSigma0;
         if (header.w[1] & 1u) group.erase |= 1 << kEraseSaturated;
-        for (int r = 0; r < kNumRx; r++)
+        for (int r = 0; r < nr; r++)
           for (int l = 0; l < cfg.nt; l++)
-            group.h[r][l] = half_words(chan[size_t(unit * kBeatsPerPrb + 1 + 4 * g + r)].w[l]);
+            group.h[r][l] = half_words(chan[size_t(unit * chan_per_prb + 1 + nr * g + r)].w[l]);
         QrOut qr_out = qr(group, cfg, 0x10);
         for (int i = 0; i < kGroupRes; i++, e++) {
           Rx sample;
-          for (int r = 0; r < kNumRx; r++) sample.y[r] = half_words(rx[size_t(e)].w[r]);
+          sample.nr8 = cfg.nr8;
+          for (int r = 0; r < nr; r++)
+            sample.y[r] = half_words(rx[size_t(e * rx_per_re + r / kRxPerBeat)].w[r % kRxPerBeat]);
           bool saturated = false;
           rotate(qr_out, sample, cfg.nt, task.ybar, saturated);
           if (qr_out.erase != 0 || saturated) {

@@ -251,6 +251,34 @@ module tb_dsd_model;
     dsd_model_qr(group, cfg, ILL_COND_RESET, qr_out);
     expect_equal(qr_out.erase, 1 << ERASE_SATURATED, "QR keeps input erase bits");
     expect_equal(qr_out.weight[0], 0, "QR of an erased group");
+
+    // The same channel on antenna 6 of an NR = 8 group gives the same numbers
+    group = '0;
+    group.nr8 = 1'b1;
+    group.sigma2 = 32'd1000;
+    group.h[6][0].re = 16'sd1000;
+    dsd_model_qr(group, cfg, ILL_COND_RESET, qr_out);
+    expect_equal(qr_out.nr8, 1, "QR copies nr8");
+    expect_equal(qr_out.weight[0], 64057, "QR weight at NR = 8");
+    expect_equal(qr_out.filt[0][6].re, 11851, "QR filter at NR = 8");
+    expect_equal(qr_out.filt[0][0].re, 0, "QR filter of a zero antenna at NR = 8");
+    rx = '0;
+    rx.nr8 = 1'b1;
+    rx.y[6].re = 16'sd707;
+    dsd_model_rotate(qr_out, rx, 3'd1, ybar, saturated);
+    expect_equal(ybar[0].re, 1023, "rotated sample at NR = 8");
+
+    // At NR = 4 rows and antennas 4 to 7 are ignored
+    group.nr8 = 1'b0;
+    group.h[0][0].re = 16'sd1000;
+    group.h[6][0].re = 16'sd5000;
+    dsd_model_qr(group, cfg, ILL_COND_RESET, qr_out);
+    expect_equal(qr_out.weight[0], 64057, "QR weight with rows 4 to 7 set at NR = 4");
+    expect_equal(qr_out.filt[0][6].re, 0, "QR filter column 6 at NR = 4");
+    rx.y[0].re = 16'sd707;
+    rx.y[6].re = 16'sd9999;
+    dsd_model_rotate(qr_out, rx, 3'd1, ybar, saturated);
+    expect_equal(ybar[0].re, 1023, "rotated sample with antenna 6 set at NR = 4");
   endtask
 
   // Two one-PRB QPSK jobs through the job-level model, the second with zero noise

@@ -938,8 +938,8 @@ void test_against_float(std::mt19937& rng) {
         }
       }
       Group g;
-      std::complex<double> h[kNumRx][kMaxLayers];
-      for (int r = 0; r < kNumRx; r++)
+      std::complex<double> h[kRxPerBeat][kMaxLayers];
+      for (int r = 0; r < kRxPerBeat; r++)
         for (int l = 0; l < nt; l++) {
           double re = std::max(-32768.0, std::min(32767.0, std::round(gauss(rng) * amp / std::sqrt(2.0))));
           double im = std::max(-32768.0, std::min(32767.0, std::round(gauss(rng) * amp / std::sqrt(2.0))));
@@ -961,8 +961,8 @@ void test_against_float(std::mt19937& rng) {
         return a * std::complex<double>(value_of(side_of(p.mod), p.re), value_of(side_of(p.mod), p.im));
       };
       Rx rx;
-      std::complex<double> y[kNumRx];
-      for (int r = 0; r < kNumRx; r++) {
+      std::complex<double> y[kRxPerBeat];
+      for (int r = 0; r < kRxPerBeat; r++) {
         std::complex<double> v = 0;
         for (int l = 0; l < nt; l++) v += h[r][l] * symbol(sent[l]);
         v += std::complex<double>(gauss(rng), gauss(rng)) * std::sqrt(noise_var / 2);
@@ -1004,7 +1004,7 @@ void test_against_float(std::mt19937& rng) {
       // Floating-point ML over every layer's alphabet
       auto residual = [&](const Point* p) {
         double sum = 0;
-        for (int r = 0; r < kNumRx; r++) {
+        for (int r = 0; r < kRxPerBeat; r++) {
           std::complex<double> v = y[r];
           for (int l = 0; l < nt; l++) v -= h[r][l] * symbol(p[l]);
           sum += std::norm(v);
@@ -1112,7 +1112,7 @@ void test_qr_interferers(std::mt19937& rng) {
     for (int l = 0; l < kMaxLayers; l++) cfg.mod[l] = int(rng() % 4);
     Group g;
     g.sigma2 = 1 + rng() % 200000;
-    for (int r = 0; r < kNumRx; r++)
+    for (int r = 0; r < kRxPerBeat; r++)
       for (int l = 0; l < nt; l++) {
         g.h[r][l].re = int64_t(std::max(-32768.0, std::min(32767.0, std::round(gauss(rng) * 3000))));
         g.h[r][l].im = int64_t(std::max(-32768.0, std::min(32767.0, std::round(gauss(rng) * 3000))));
@@ -1134,7 +1134,7 @@ void test_qr_interferers(std::mt19937& rng) {
       for (int k = 0; k < kMaxLayers; k++) {
         same &= a.perm[k] == b.perm[k] && a.weight[k] == b.weight[k] && a.factor[k] == b.factor[k] &&
                 a.filt_exp[k] == b.filt_exp[k];
-        for (int r = 0; r < kNumRx; r++) same &= a.filt[k][r].re == b.filt[k][r].re && a.filt[k][r].im == b.filt[k][r].im;
+        for (int r = 0; r < kRxPerBeat; r++) same &= a.filt[k][r].re == b.filt[k][r].re && a.filt[k][r].im == b.filt[k][r].im;
       }
       for (int i = 0; i < kNumRbar; i++) same &= a.rbar[i].re == b.rbar[i].re && a.rbar[i].im == b.rbar[i].im;
       check(same, id + ": folding by the finest candidate differs from a plain job of that modulation");
@@ -1158,7 +1158,7 @@ void test_qr_interferers(std::mt19937& rng) {
     for (int l = 0; l < ns; l++) cfg.mod[l] = n % 2 ? 1 : 2;
     Group g;
     g.sigma2 = 1000 + rng() % 100000;
-    for (int r = 0; r < kNumRx; r++) {
+    for (int r = 0; r < kRxPerBeat; r++) {
       for (int l = 0; l < ns; l++) {
         g.h[r][l].re = int64_t(std::round(gauss(rng) * 4000));
         g.h[r][l].im = int64_t(std::round(gauss(rng) * 4000));
@@ -1176,14 +1176,14 @@ void test_qr_interferers(std::mt19937& rng) {
     without.nt = ns;
     without.ni = 0;
     Group h = g;
-    for (int r = 0; r < kNumRx; r++) h.h[r][ns] = Cplx();
+    for (int r = 0; r < kRxPerBeat; r++) h.h[r][ns] = Cplx();
     QrOut b = qr(h, without, 16);
     bool same = b.erase == 0 && a.weight[ns] == 0 && a.factor[ns] == 0 && a.filt_exp[ns] == 0;
-    for (int r = 0; r < kNumRx; r++) same &= a.filt[ns][r].re == 0 && a.filt[ns][r].im == 0;
+    for (int r = 0; r < kRxPerBeat; r++) same &= a.filt[ns][r].re == 0 && a.filt[ns][r].im == 0;
     for (int k = 0; k < ns; k++) {
       same &= a.perm[k] == b.perm[k] && a.weight[k] == b.weight[k] && a.factor[k] == b.factor[k] &&
               a.filt_exp[k] == b.filt_exp[k];
-      for (int r = 0; r < kNumRx; r++) same &= a.filt[k][r].re == b.filt[k][r].re && a.filt[k][r].im == b.filt[k][r].im;
+      for (int r = 0; r < kRxPerBeat; r++) same &= a.filt[k][r].re == b.filt[k][r].re && a.filt[k][r].im == b.filt[k][r].im;
       same &= a.rbar[rbar_index(k, ns)].re == 0 && a.rbar[rbar_index(k, ns)].im == 0;
     }
     for (int i = 0; i < kNumRbar; i++)

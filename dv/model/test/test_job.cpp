@@ -509,7 +509,7 @@ void test_erasures_and_errors(std::mt19937& rng) {
       Desc cutting = d;
       cutting.seq = (d.seq + delta) & 0xFFFF;
       Stimulus cut = delta == 1 ? s2 : make_job(cutting, rng, 1000, 0.0, 50);
-      const size_t at = on_chan ? size_t(kBeatsPerPrb) : 12;
+      const size_t at = on_chan ? size_t(chan_beats_per_prb(false)) : 12;
       std::vector<StreamBeat>& own = on_chan ? s.chan : s.rx;
       std::vector<StreamBeat> cut_own(own.begin(), own.begin() + long(at));
       std::vector<StreamBeat> stream = cut_own;
@@ -1373,14 +1373,14 @@ void test_timeout_rule(std::mt19937& rng) {
     feed(m, wide);
     feed(m, wide_next);
     Ports ports;
-    const size_t chan_pause = 84 * kBeatsPerPrb;
+    const size_t chan_pause = 84 * chan_beats_per_prb(false);
     ports.send(kStreamChan, std::vector<StreamBeat>(w0.chan.begin(), w0.chan.begin() + long(chan_pause)));
     ports.send(kStreamRx, std::vector<StreamBeat>(w0.rx.begin(), w0.rx.begin() + 1000));
     ports.run(m, 5300);
     check(ports.expired.size() == 1 && ports.expired[0].first == 0, "273 PRBs: job 0 did not time out");
     check(m.drain(kStreamRx) == 2276, "273 PRBs: sample allowance " + std::to_string(m.drain(kStreamRx)) +
                                           ", the chapter gives 2,276");
-    check(m.drain(kStreamChan) == 273 * kBeatsPerPrb - chan_pause, "273 PRBs: channel allowance");
+    check(m.drain(kStreamChan) == 273 * chan_beats_per_prb(false) - chan_pause, "273 PRBs: channel allowance");
     ports.send(kStreamChan, std::vector<StreamBeat>(w0.chan.begin() + long(chan_pause), w0.chan.end()));
     ports.send(kStreamRx, std::vector<StreamBeat>(w0.rx.begin() + 1000, w0.rx.end()));
     ports.send(kStreamChan, w1.chan);

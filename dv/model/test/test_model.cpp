@@ -212,8 +212,9 @@ void test_records(std::mt19937& rng) {
   check(task_bits() == 1117, "task_t width");
   check(result_bits() == 1229, "result_t width");
   check(llr_out_bits() == 265, "llr_out_t width");
-  check(qr_out_bits() == 891, "qr_out_t width");
-  check(rx_bits() == 129, "rx_t width");
+  check(qr_out_bits() == 1404, "qr_out_t width");
+  check(rx_bits() == 258, "rx_t width");
+  check(group_bits() == 1080, "group_t width");
   check(park_bits() == 61, "park_t width");
   check(cls_intake_bits() == 21, "cls_intake_t width");
   check(cls_decision_bits() == 8, "cls_decision_t width");
@@ -230,10 +231,14 @@ void test_records(std::mt19937& rng) {
     pack_task(t, again.data());
     check(again == words, "task_t round trip");
   }
+  // The shared generator fills as many words as the four-antenna qr_out_t had,
+  // so that the groups after this one draw the same cases as before
   const int qr_words = (qr_out_bits() + 31) / 32;
+  const int qr_words_nr4 = 28;
+  std::mt19937 wide_rng(rng.default_seed);
   for (int n = 0; n < 200; n++) {
     std::vector<uint32_t> words(static_cast<size_t>(qr_words));
-    for (auto& w : words) w = rng();
+    for (int i = 0; i < qr_words; i++) words[size_t(i)] = i < qr_words_nr4 ? rng() : wide_rng();
     words.back() &= ~0u >> (qr_words * 32 - qr_out_bits());
     QrOut o = unpack_qr_out(words.data());
     std::vector<uint32_t> again(static_cast<size_t>(qr_words), 0);
@@ -708,7 +713,7 @@ void test_qr_example() {
         "QR example filter " + std::to_string(o.filt[0][0].re) + " >> " + std::to_string(o.filt_exp[0]));
   bool rest_zero = true;
   for (int k = 0; k < kMaxLayers; k++)
-    for (int r = 0; r < kNumRx; r++)
+    for (int r = 0; r < kRxPerBeat; r++)
       if ((k || r) && (o.filt[k][r].re || o.filt[k][r].im)) rest_zero = false;
   for (int i = 0; i < kNumRbar; i++)
     if (o.rbar[i].re || o.rbar[i].im) rest_zero = false;
@@ -740,7 +745,7 @@ void test_qr_example() {
     for (int ill : {0, 16, 65535}) {
       Group z;
       z.sigma2 = sigma2;
-      for (int r = 0; r < kNumRx; r++) z.h[r][0].re = 3000 - 1000 * r;
+      for (int r = 0; r < kRxPerBeat; r++) z.h[r][0].re = 3000 - 1000 * r;
       o = qr(z, cfg, ill);
       check((o.erase >> kEraseIllCond) & 1, "all-zero column not flagged at sigma^2 " + std::to_string(sigma2));
       // The zero column keeps g = v̂, so its level has δ = 0 and the largest factor
@@ -764,7 +769,7 @@ void test_qr_extremes(std::mt19937& rng) {
     for (int l = 0; l < kMaxLayers; l++) cfg.mod[l] = int(rng() % 4);
     Group g;
     int style = int(rng() % 3);
-    for (int r = 0; r < kNumRx; r++)
+    for (int r = 0; r < kRxPerBeat; r++)
       for (int l = 0; l < kMaxLayers; l++) {
         if (style == 0) {
           g.h[r][l].re = levels[rng() % 5];
@@ -785,7 +790,7 @@ void test_qr_extremes(std::mt19937& rng) {
       sane &= o.factor[k] >= 0 && o.factor[k] <= 65535;
       if (k < cfg.nt && o.erase == 0) sane &= o.factor[k] >= 2048;
       if (k >= cfg.nt) sane &= o.weight[k] == 0 && o.factor[k] == 0 && o.filt_exp[k] == 0 && o.perm[k] == 0;
-      for (int r = 0; r < kNumRx; r++)
+      for (int r = 0; r < kRxPerBeat; r++)
         sane &= o.filt[k][r].re >= -32768 && o.filt[k][r].re <= 32767 && o.filt[k][r].im >= -32768 &&
                 o.filt[k][r].im <= 32767;
     }
@@ -794,7 +799,7 @@ void test_qr_extremes(std::mt19937& rng) {
     sane &= used == (1 << cfg.nt) - 1;
     check(sane, "QR extreme case " + std::to_string(n) + " out of range");
     Rx rx;
-    for (int r = 0; r < kNumRx; r++) {
+    for (int r = 0; r < kRxPerBeat; r++) {
       rx.y[r].re = levels[rng() % 5];
       rx.y[r].im = levels[rng() % 5];
     }
@@ -812,7 +817,7 @@ struct FloatQr {
   int perm[kMaxLayers] = {};
   double d[kMaxLayers] = {};
   std::complex<double> u[kMaxLayers][kMaxLayers];
-  std::complex<double> hs[kNumRx][kMaxLayers];
+  std::complex<double> hs[kRxPerBeat][kMaxLayers];
   double margin = 1e9;  // smallest relative gap of a pivot choice
   double reach[kMaxLayers] = {};  // S_k / d_k of the QR chapter, "Precision"
   // With a given order: how far each given pivot lies above the smallest
@@ -829,14 +834,14 @@ FloatQr float_qr(const Group& g, const JobCfg& cfg, const int* order = nullptr) 
   FloatQr f;
   int n = cfg.nt;
   f.n = n;
-  for (int r = 0; r < kNumRx; r++)
+  for (int r = 0; r < kRxPerBeat; r++)
     for (int l = 0; l < n; l++)
       f.hs[r][l] = std::complex<double>(double(g.h[r][l].re), double(g.h[r][l].im)) * alpha[cfg.mod[l]];
   std::complex<double> G[kMaxLayers][kMaxLayers];
   for (int l = 0; l < n; l++)
     for (int m = 0; m < n; m++) {
       std::complex<double> sum = 0;
-      for (int r = 0; r < kNumRx; r++) sum += std::conj(f.hs[r][l]) * f.hs[r][m];
+      for (int r = 0; r < kRxPerBeat; r++) sum += std::conj(f.hs[r][l]) * f.hs[r][m];
       if (l == m) sum += double(g.sigma2) * alpha[cfg.mod[l]] * alpha[cfg.mod[l]];
       G[l][m] = sum;
     }
@@ -916,7 +921,7 @@ void test_qr_against_float(std::mt19937& rng) {
     for (int l = 0; l < kMaxLayers; l++) cfg.mod[l] = int(rng() % 4);
     Group g;
     double amp = std::pow(2.0, 6 + int(rng() % 9));
-    for (int r = 0; r < kNumRx; r++)
+    for (int r = 0; r < kRxPerBeat; r++)
       for (int l = 0; l < kMaxLayers; l++) {
         g.h[r][l].re = int64_t(std::max(-32768.0, std::min(32767.0, std::round(amp * gauss(rng)))));
         g.h[r][l].im = int64_t(std::max(-32768.0, std::min(32767.0, std::round(amp * gauss(rng)))));
@@ -989,8 +994,8 @@ void test_qr_against_float(std::mt19937& rng) {
     }
     // A random received vector through the filter
     Rx rx;
-    std::complex<double> y[kNumRx];
-    for (int r = 0; r < kNumRx; r++) {
+    std::complex<double> y[kRxPerBeat];
+    for (int r = 0; r < kRxPerBeat; r++) {
       rx.y[r].re = int64_t(std::round(amp * 2 * gauss(rng)));
       rx.y[r].im = int64_t(std::round(amp * 2 * gauss(rng)));
       rx.y[r].re = std::max<int64_t>(-32768, std::min<int64_t>(32767, rx.y[r].re));
@@ -1003,7 +1008,7 @@ void test_qr_against_float(std::mt19937& rng) {
     std::complex<double> z[kMaxLayers];
     for (int k = 0; k < cfg.nt; k++) {
       std::complex<double> b = 0;
-      for (int r = 0; r < kNumRx; r++) b += std::conj(f.hs[r][f.perm[k]]) * y[r];
+      for (int r = 0; r < kRxPerBeat; r++) b += std::conj(f.hs[r][f.perm[k]]) * y[r];
       for (int j = 0; j < k; j++) b -= std::conj(f.u[j][f.perm[k]]) * z[j];
       z[k] = b;
       std::complex<double> expect = b / f.d[k] * 1024.0;
@@ -1013,7 +1018,7 @@ void test_qr_against_float(std::mt19937& rng) {
       // The filter runs through the Q5.10 triangle, so its error follows |h| |y| / d, not |ybar|
       double h_norm = 0;
       double y_norm = 0;
-      for (int r = 0; r < kNumRx; r++) {
+      for (int r = 0; r < kRxPerBeat; r++) {
         h_norm += std::norm(f.hs[r][f.perm[k]]);
         y_norm += std::norm(y[r]);
       }

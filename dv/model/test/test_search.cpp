@@ -378,9 +378,9 @@ void test_ml_against_float(std::mt19937& rng) {
     double alpha = 1.0 / std::sqrt(double(kDen[mod]));
     for (int n = 0; n < cfg_case.cases; n++) {
       // Channel, symbols and noise, quantised as the block sees them
-      std::complex<double> h[kNumRx][kMaxLayers];
+      std::complex<double> h[kRxPerBeat][kMaxLayers];
       Group g;
-      for (int r = 0; r < kNumRx; r++)
+      for (int r = 0; r < kRxPerBeat; r++)
         for (int l = 0; l < nt; l++) {
           double re = std::round(gauss(rng) * amp / std::sqrt(2.0));
           double im = std::round(gauss(rng) * amp / std::sqrt(2.0));
@@ -399,8 +399,8 @@ void test_ml_against_float(std::mt19937& rng) {
         sent_im[l] = int(rng() % unsigned(side));
       }
       Rx rx;
-      std::complex<double> y[kNumRx];
-      for (int r = 0; r < kNumRx; r++) {
+      std::complex<double> y[kRxPerBeat];
+      for (int r = 0; r < kRxPerBeat; r++) {
         std::complex<double> v = 0;
         for (int l = 0; l < nt; l++)
           v += h[r][l] * alpha * std::complex<double>(value_of(side, sent_re[l]), value_of(side, sent_im[l]));
@@ -453,7 +453,7 @@ void test_ml_against_float(std::mt19937& rng) {
       // Floating-point exhaustive ML, min |y - Hs|^2
       auto residual = [&](const int* ir, const int* ii) {
         double sum = 0;
-        for (int r = 0; r < kNumRx; r++) {
+        for (int r = 0; r < kRxPerBeat; r++) {
           std::complex<double> v = y[r];
           for (int l = 0; l < nt; l++)
             v -= h[r][l] * alpha * std::complex<double>(value_of(side, ir[l]), value_of(side, ii[l]));

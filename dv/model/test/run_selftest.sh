@@ -10,7 +10,7 @@ cd "$root"
 g++ -std=c++17 -O2 -Wall -Wextra -Werror -o "$build/test_model" \
   dv/model/test/test_model.cpp dv/model/test/test_search.cpp dv/model/test/test_job.cpp \
   dv/model/test/test_health.cpp dv/model/test/test_interference.cpp dv/model/test/test_lookahead.cpp dv/model/test/test_apri.cpp \
-  dv/model/test/test_apri_job.cpp \
+  dv/model/test/test_apri_job.cpp dv/model/test/test_nr8.cpp \
   dv/model/dsd_model_constellation.cpp dv/model/dsd_model_records.cpp \
   dv/model/dsd_model_search.cpp dv/model/dsd_model_apri.cpp dv/model/dsd_model_qr.cpp dv/model/dsd_model_rotate.cpp \
   dv/model/dsd_model_job.cpp dv/model/dsd_model_health.cpp
@@ -51,7 +51,7 @@ done
 # The groups that draw random cases and run in seconds, on nine more seeds. The
 # searches against exhaustive and second implementations and the interference
 # group take minutes each, so they run on seed 1 only.
-quick=records,first_descent,stage2,llr,qr_float,qr_extremes,determinism,jobs,health,lookahead,apri,apri_jobs
+quick=records,first_descent,stage2,llr,qr_float,qr_extremes,determinism,jobs,health,lookahead,apri,apri_jobs,nr8,nr8_jobs
 printf '%s\n' 2 3 4 5 6 7 8 9 10 | xargs -P 3 -I{} sh -c \
   "'$build/test_model' +seed={} +only=$quick > '$build/quick_seed{}.log' 2>&1" || true
 failed=0

@@ -40,5 +40,7 @@ void test_interference(std::mt19937& rng);
 void test_lookahead(std::mt19937& rng);
 void test_apri(std::mt19937& rng);
 void test_apri_jobs(std::mt19937& rng);
+void test_nr8_units(std::mt19937& rng);
+void test_nr8_jobs(std::mt19937& rng);
 
 #endif

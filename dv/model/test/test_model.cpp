@@ -1107,6 +1107,8 @@ int main(int argc, char** argv) {
       {"lookahead", [&] { test_lookahead(rng); }},
       {"apri", [&] { test_apri(rng); }},
       {"apri_jobs", [&] { test_apri_jobs(rng); }},
+      {"nr8", [&] { test_nr8_units(rng); }},
+      {"nr8_jobs", [&] { test_nr8_jobs(rng); }},
   };
   for (const auto& group : groups) {
     if (!only.empty() && only.find("," + group.first + ",") == std::string::npos) continue;

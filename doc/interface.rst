@@ -443,13 +443,15 @@ mismatched start beat on, and the rest of both of its packets is drained like
 that of any job that ended early. The NR check is part of the check that lets
 groups leave the input buffer, so an NR_MISMATCH job never sends an RE that is
 not erased. A held start beat is checked by the job that takes it, and a stale
-one is not checked. As an example, job 9 has NR = 4, one symbol and two PRBs
-(26 channel and 24 sample beats), and the front end sends its packets at
-NR = 8 (50 and 48 beats). The job ends at the first of the two start beats
-that the block takes, say the channel one, and sends 24 erased REs with code
-NR_MISMATCH. The channel stream's drain allowance grows by 25 and the sample
-stream's by 24. The sample packet, which starts after the job has ended, is
-dropped as stale by job 10. Note that the allowance is counted at the
+one is not checked. The check is also made for a rejected descriptor, with NR
+codes 2 and 3 taken as eight antennas. Its code stays FIELD_ERROR, and a
+mismatch ends its drain at that beat. As an example, job 9 has NR = 4, one
+symbol and two PRBs (26 channel and 24 sample beats), and the front end sends
+its packets at NR = 8 (50 and 48 beats). The job ends at the first of the two
+start beats that the block takes, say the channel one, and sends 24 erased REs
+with code NR_MISMATCH. The channel stream's drain allowance grows by 25 and the
+sample stream's by 24. The sample packet, which starts after the job has ended,
+is dropped as stale by job 10. Note that the allowance is counted at the
 descriptor's NR, so here 24 late beats on each stream lie beyond it and count
 as idle cycles for job 10.
 

@@ -359,12 +359,12 @@ NR    Channel beat n is taken while
 8     ``n ≤ 25 · ⌊g/3⌋ + 8 · (g mod 3) + 34``
 ===== =====================================================
 
-which is every beat up to the end of group g and one lead more, 26 beats at NR
-= 4 and 25 beats at NR = 8. For example, at NR = 4 the block takes beats 1 to
-31 before any sample (PRB 0, PRB 1, and the header and first group of PRB 2),
-and beat 32 waits for the fourth RE. At NR = 8 it takes beats 1 to 34 before
-any sample (PRB 0, and the header and first group of PRB 1), and beat 35 waits
-for the fourth RE, which is the eighth sample beat. Once REs 0 to 19 have
+which is every beat up to the end of group g and one lead more, 26 beats at
+NR = 4 and 25 beats at NR = 8. For example, at NR = 4 the block takes beats 1
+to 31 before any sample (PRB 0, PRB 1, and the header and first group of PRB
+2), and beat 32 waits for the fourth RE. At NR = 8 it takes beats 1 to 34
+before any sample (PRB 0, and the header and first group of PRB 1), and beat 35
+waits for the fourth RE, which is the eighth sample beat. Once REs 0 to 19 have
 counted at NR = 8, group 5 (the last group of PRB 1, ending at beat 50) is
 awaited and the block takes beats up to 75, the end of PRB 2. An RE counts from
 the second cycle after the cycle in which the block takes its last sample beat,
@@ -499,12 +499,13 @@ its own. The allowance is cleared when a job takes its own packet on that
 stream (a start beat with d = 0) and by reset. For a rejected descriptor the
 expected lengths come from its raw SYM_COUNT, PRB_COUNT, NR, NS and MOD fields
 as for a valid one, with NS above 4 taken as 4 and an NR code of 2 or 3 taken
-as NR = 8, so a zero count gives 0. An oversized allowance does no harm,
-because a start beat with d = 0 clears it. Beats past the allowance count as
-idle. As an example, with INPUT_TIMEOUT = 4,096 and one-symbol jobs of 273 PRBs
-(3,276 sample beats), job J's samples pause after 1,000 beats and J times out.
-The stream's allowance becomes 2,276, so job J + 1 does not count the 2,276
-late beats of J when they arrive, and takes its own packet behind them.
+as NR = 8, so a zero count gives 0. An oversized allowance lasts only until a
+job takes its own packet on that stream, which clears it. Beats past the
+allowance count as idle. As an example, with INPUT_TIMEOUT = 4,096 and
+one-symbol jobs of 273 PRBs (3,276 sample beats), job J's samples pause after
+1,000 beats and J times out. The stream's allowance becomes 2,276, so job J + 1
+does not count the 2,276 late beats of J when they arrive, and takes its own
+packet behind them.
 
 When the counter reaches INPUT_TIMEOUT, the job ends as short with code
 INPUT_TIMEOUT, and the rest of its packets is dropped up to TLAST when it

@@ -449,11 +449,13 @@ mismatch ends its drain at that beat. As an example, job 9 has NR = 4, one
 symbol and two PRBs (26 channel and 24 sample beats), and the front end sends
 its packets at NR = 8 (50 and 48 beats). The job ends at the first of the two
 start beats that the block takes, say the channel one, and sends 24 erased REs
-with code NR_MISMATCH. The channel stream's drain allowance grows by 25 and the
-sample stream's by 24. The sample packet, which starts after the job has ended,
-is dropped as stale by job 10. Note that the allowance is counted at the
-descriptor's NR, so here 24 late beats on each stream lie beyond it and count
-as idle cycles for job 10.
+with code NR_MISMATCH. The channel stream's drain allowance grows by the 49
+beats after the start beat and the sample stream's by 48. The sample packet, which starts after the job has ended,
+is dropped as stale by job 10. The drain allowance of a job that ends as
+NR_MISMATCH is counted at the lengths of NR = 8 on both streams, whatever the
+descriptor says, so every late beat of a sender at NR = 8 lies within it. An
+allowance that is too large for a sender at NR = 4 does no harm, because it is
+cleared when the next job takes its own packet.
 
 A packet that ends before its length is short: the missing REs leave as
 erasures (LENGTH_ERROR). Beats after the expected length up to TLAST are

@@ -883,7 +883,16 @@ int JobModel::run() {
       int64_t taken = apri.started ? int64_t(apri.end - apri.first) : 0;
       apri_missing = int(std::max<int64_t>(0, int64_t((llrs * uint64_t(bits) + 15) / 16) - taken));
     }
-    const int missing[3] = {chan.expected - chan.received, rx.expected - rx.received, apri_missing};
+    // A job that ended as NR_MISMATCH owes its packets at eight antennas, the
+    // larger length, because the sender's NR on the stream not yet started is unknown
+    int chan_expected = chan.expected;
+    int rx_expected = rx.expected;
+    if (chan.nr_mismatch || rx.nr_mismatch) {
+      const int64_t units = int64_t(std::max(job.cfg.sym_count, 0)) * int64_t(std::max(job.cfg.prb_count, 0));
+      chan_expected = int(units * chan_beats_per_prb(true));
+      rx_expected = int(units * kGroupsPerPrb * kGroupRes * rx_beats_per_re(true));
+    }
+    const int missing[3] = {chan_expected - chan.received, rx_expected - rx.received, apri_missing};
     for (int s = 0; s < 3; s++) {
       if (started[s]) drain_[s] = 0;
       if (ends[s] && missing[s] > 0) drain_[s] = uint32_t(std::min<uint64_t>(kDrainMax, uint64_t(drain_[s]) + uint64_t(missing[s])));

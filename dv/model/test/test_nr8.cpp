@@ -871,9 +871,9 @@ void test_nr_mismatch(std::mt19937& rng) {
     ports.send(kStreamRx, other.rx, 5);
     ports.run(m, 1);
     check(m.running() == 1 && m.result(0).code == kNrMismatch, "chapter example: job 9 did not end at the start beat");
-    check(m.drain(kStreamChan) == 25 && m.drain(kStreamRx) == 24,
+    check(m.drain(kStreamChan) == 49 && m.drain(kStreamRx) == 48,
           "chapter example: allowances " + std::to_string(m.drain(kStreamChan)) + " and " +
-              std::to_string(m.drain(kStreamRx)) + ", the chapter gives 25 and 24");
+              std::to_string(m.drain(kStreamRx)) + ", the chapter gives 49 and 48");
     ports.drain(m, 5);
     ports.send(kStreamChan, s2.chan);
     ports.send(kStreamRx, s2.rx);

@@ -135,10 +135,11 @@ group's erase bits are set or its own ȳ saturates.
 
 The rotation computes, for level k and antenna r,
 
-``ȳ_k = sat16((Σ_r F_kr · y_r + h) >> s_k)``, with ``h = 2^(s_k - 1)``, or 0
+``ȳ_k = sat16((Σ_{r<NR} F_kr · y_r + h) >> s_k)``, with ``h = 2^(s_k - 1)``, or 0
 when s_k is 0
 
-with exact complex products, an arithmetic shift, and saturation to the signed
+with exact complex products, an exact sum over the job's NR antennas (36 bits
+with the sign at NR = 8), an arithmetic shift, and saturation to the signed
 16-bit range. A saturated ȳ of a level in use erases the RE
 (``ERASE_NUMERIC``). F and s come from the QR unit.
 

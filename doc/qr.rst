@@ -199,9 +199,12 @@ in units of h'.
     2^14 in magnitude. When s_k was clamped at 0 a mantissa can saturate,
     which sets ERASE_NUMERIC. For k ≥ n, filt and filt_exp are 0.
 
-With these, the rotation's ``ȳ_k = sat16(rnd(Σ_r F_kr · y_r, s_k))`` is
+With these, the rotation's ``ȳ_k = sat16(rnd(Σ_{r<NR} F_kr · y_r, s_k))`` is
 Q1ᴴy/r_kk in Q5.10 grid units, because the product F · 2^(-s_k) stands for
-E · 2^(-c) / (d_k · 2^(Lg - 30 - 2c)).
+E · 2^(-c) / (d_k · 2^(Lg - 30 - 2c)). The sum runs over the job's NR
+antennas and is exact. Each part of a complex product of two signed 16-bit
+values is at most 2^31 in magnitude, so the sum over eight antennas fits in 36
+bits with the sign. At NR = 4 it is the sum over antennas 0 to 3, as before.
 
 Erase bits
 ----------

@@ -329,6 +329,7 @@ Point                       Observed (checker: expression)                      
 ``status_aborted``          job processor: a status beat with ABORTED             ``abort_mid``,
                                                                                   ``abort_full``,
                                                                                   ``apri_abort``
+``status_nr_mismatch``      job processor: a status beat with NR_MISMATCH         ``job_proc`` (unit test)
 ``stall_axil_aw``,          top: AWVALID and WVALID of the register port held     ``reset_traffic``
 ``stall_axil_w``            while its READY is low (a write in the first cycle
                             after reset)

@@ -21,6 +21,7 @@ module dsd_job_decode
 
   logic                         interference;
   logic                         layers_ok;
+  logic                         nr_ok;
   logic [      NI_MAX-1:0]      cand_ok;
   logic                         symbols_ok;
   logic                         prbs_ok;
@@ -45,6 +46,10 @@ module dsd_job_decode
   assign layers_ok = desc.nt >= 3'd1 && desc.nt <= NT_LIMIT && desc.ns >= 3'd1 &&
                      desc.ns <= desc.nt && desc.ni <= NI_LIMIT &&
                      desc.ns + 3'(desc.ni) == desc.nt;
+
+  // Receive antennas. Codes 2 and 3 are rejected but still set nr8, so that
+  // the drain of such a job takes the longer lengths of NR = 8.
+  assign nr_ok = desc.nr == NR_CODE_4 || desc.nr == NR_CODE_8;
 
   // Each interferer in use needs at least two candidate modulations
   for (genvar interferer = 0; interferer < NI_MAX; interferer++) begin : g_cand
@@ -106,13 +111,14 @@ module dsd_job_decode
   // Decoded record
   always_comb begin
     cfg = '0;
-    cfg.reject = !(layers_ok && (&cand_ok) && symbols_ok && prbs_ok && t1_ok && budget_ok &&
-                   b_ok && output_ok && vote_ok && apri_ok);
+    cfg.reject = !(layers_ok && nr_ok && (&cand_ok) && symbols_ok && prbs_ok && t1_ok &&
+                   budget_ok && b_ok && output_ok && vote_ok && apri_ok);
     cfg.seq = desc.seq;
     cfg.nt = desc.nt;
     cfg.ns = desc.ns;
     cfg.ni = desc.ni;
     cfg.order_modified = desc.order_modified || interference;
+    cfg.nr8 = desc.nr != NR_CODE_4;
     cfg.mod = desc.mod;
     cfg.cand = desc.cand;
     cfg.sym_first = desc.sym_first;

@@ -378,6 +378,7 @@ module dsd_job_proc_checker
   `DSD_COVER(status_framing_error, status_beat && status_code == STATUS_FRAMING_ERROR)
   `DSD_COVER(status_input_timeout, status_beat && status_code == STATUS_INPUT_TIMEOUT)
   `DSD_COVER(status_aborted, status_beat && status_code == STATUS_ABORTED)
+  `DSD_COVER(status_nr_mismatch, status_beat && status_code == STATUS_NR_MISMATCH)
 
 endmodule
 

@@ -7,7 +7,7 @@ module tb_job_proc;
   localparam int MEM_WORDS = 4096;
   localparam logic [31:0] RING_BASE = 32'h0000_4000;
   localparam int MAX_RING = 64;
-  localparam int BAD_KINDS = 26;
+  localparam int BAD_KINDS = 28;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
@@ -17,6 +17,7 @@ module tb_job_proc;
     int unsigned nt;
     int unsigned ns;
     int unsigned ni;
+    int unsigned nr;
     int unsigned order;
     int unsigned modulation[4];
     int unsigned cand[2];
@@ -183,6 +184,9 @@ module tb_job_proc;
   int                          pack_delay_min;
   int                          pack_delay_max;
   int                          error_code_pct;
+  bit                          forced_input_code_on;
+  status_e                     forced_input_code;
+  int                          nr_outcomes           [       4] [16];
   int                          axil_delay_max;
 
   // Input buffer and packer stand-ins
@@ -420,25 +424,26 @@ module tb_job_proc;
     f.nt = $urandom_range(1, 4);
     f.ns = f.nt;
     f.ni = 0;
+    f.nr = $urandom_range(1);
     f.order = $urandom_range(1);
     for (int layer = 0; layer < 4; layer++) begin
       f.modulation[layer] = $urandom_range(3);
       f.b[layer] = (layer < int'(f.nt)) ? $urandom_range(1, 8) : $urandom_range(15);
     end
-    f.cand[0]    = $urandom_range(15);
-    f.cand[1]    = $urandom_range(15);
-    f.sym_first  = $urandom_range(13);
-    f.sym_count  = $urandom_range(1, 14 - f.sym_first);
-    f.prb_first  = $urandom_range(272);
-    f.prb_count  = $urandom_range(1, 273 - f.prb_first);
-    f.t1         = $urandom_range(f.nt, 255);
-    f.llr_scale  = $urandom_range(1, 255);
-    f.lmax       = $urandom_range(1, 65535);
-    f.vote_n     = $urandom_range(255);
-    f.vbias      = $urandom_range(255);
+    f.cand[0] = $urandom_range(15);
+    f.cand[1] = $urandom_range(15);
+    f.sym_first = $urandom_range(13);
+    f.sym_count = $urandom_range(1, 14 - f.sym_first);
+    f.prb_first = $urandom_range(272);
+    f.prb_count = $urandom_range(1, 273 - f.prb_first);
+    f.t1 = $urandom_range(f.nt, 255);
+    f.llr_scale = $urandom_range(1, 255);
+    f.lmax = $urandom_range(1, 65535);
+    f.vote_n = $urandom_range(255);
+    f.vbias = $urandom_range(255);
     f.group_prbs = $urandom_range(511);
     // APRI_SCALE of a plain job is anything, zero included
-    f.apri       = $urandom_range(1);
+    f.apri = $urandom_range(1);
     f.apri_scale = (f.apri != 0) ? $urandom_range(1, 255) : $urandom_range(255) * $urandom_range(1);
     return f;
   endfunction
@@ -551,29 +556,31 @@ module tb_job_proc;
         f.apri = 1;
         f.apri_scale = 0;
       end
+      26: f.nr = 2;
+      27: f.nr = 3;
       // Fields that are checked in interference mode or iterative jobs only, or unused levels
-      26: begin
+      28: begin
         f.vote_n = 0;
         f.group_prbs = 0;
         f.cand = '{0, 0};
       end
-      27: begin
+      29: begin
         f.nt = 2;
         f.ns = 2;
         f.t1 = 2;
         f.b  = '{8, 1, 0, 0};
       end
-      28: begin
+      30: begin
         f.sym_first = 13;
         f.sym_count = 1;
         f.prb_first = 272;
         f.prb_count = 1;
       end
-      29: begin
+      31: begin
         f.apri = 0;
         f.apri_scale = 0;
       end
-      30: begin
+      32: begin
         f.apri = 1;
         f.apri_scale = 255;
       end
@@ -611,6 +618,7 @@ module tb_job_proc;
     bit interference;
     interference = f.ni != 0;
     ok = f.nt >= 1 && f.nt <= 4;
+    ok &= f.nr <= 1;
     ok &= f.ns >= 1 && f.ns <= f.nt;
     ok &= f.ni <= 2 && f.ns + f.ni == f.nt;
     for (int interferer = 0; interferer < 2; interferer++) begin
@@ -673,8 +681,9 @@ module tb_job_proc;
     logic [31:0] word;
     word = $urandom;
     write_word(index, 0, {word[31:17], f.apri[0], f.seq[15:0]});
-    word = $urandom & 32'h0000_E888;
-    word |= f.nt[2:0] | (f.ns[2:0] << 4) | (f.ni[1:0] << 8) | (f.order[0] << 12);
+    word = $urandom & 32'h0000_E088;
+    word |= f.nt[2:0] | (f.ns[2:0] << 4) | (f.ni[1:0] << 8) | (f.nr[1:0] << 10) |
+        (f.order[0] << 12);
     for (int layer = 0; layer < 4; layer++) begin
       word |= f.modulation[layer][1:0] << (16 + 2 * layer);
     end
@@ -735,6 +744,10 @@ module tb_job_proc;
     if (cfg.cand[0] !== f.cand[0][3:0] || cfg.cand[1] !== f.cand[1][3:0]) begin
       fail($sformatf("job %0d: CAND differs", index));
     end
+    // Codes 2 and 3 are rejected and drain at NR = 8
+    if (cfg.nr8 !== (f.nr != 0)) begin
+      fail($sformatf("job %0d: nr8 %0b for NR code %0d", index, cfg.nr8, f.nr));
+    end
     t2 = reference_t2(f);
     if (reference_fields_ok(f) && (int'(cfg.t2) != t2 || int'(cfg.cap) != f.t1 + t2)) begin
       fail($sformatf(
@@ -746,14 +759,18 @@ module tb_job_proc;
   // Input buffer and packer stand-ins
 
   function automatic status_e draw_input_code();
+    if (forced_input_code_on) begin
+      return forced_input_code;
+    end
     if (!chance(error_code_pct)) begin
       return STATUS_OK;
     end
     case ($urandom_range(
-        2
+        3
     ))
       0: return STATUS_LENGTH_ERROR;
       1: return STATUS_FRAMING_ERROR;
+      2: return STATUS_NR_MISMATCH;
       default: return STATUS_INPUT_TIMEOUT;
     endcase
   endfunction
@@ -918,6 +935,7 @@ module tb_job_proc;
       if (abort_active) begin
         own_code_in_abort++;
       end
+      nr_outcomes[ring_fields[expect_head].nr%4][record.code]++;
     end
     if (record.code !== code || record.done !== 1'b1 ||
         record.seq !== ring_fields[expect_head].seq[15:0] ||
@@ -1039,8 +1057,12 @@ module tb_job_proc;
         fail($sformatf("input discard %b, expected %b", jp_inbuf_discard, expect_release));
       end
       if (jp_inbuf_drop !== (expect_release && !regs_jp_enable)) begin
-        fail($sformatf("input drop %b, expected %b with CTRL.ENABLE %b", jp_inbuf_drop,
-                       expect_release && !regs_jp_enable, regs_jp_enable));
+        fail($sformatf(
+             "input drop %b, expected %b with CTRL.ENABLE %b",
+             jp_inbuf_drop,
+             expect_release && !regs_jp_enable,
+             regs_jp_enable
+             ));
       end
       release_cycles += int'(expect_release);
       drop_cycles += int'(expect_release && !regs_jp_enable);
@@ -1323,6 +1345,36 @@ module tb_job_proc;
     check_and_clear_irq("field checks");
   endtask
 
+  // Every NR code, valid or not, against input codes that include
+  // NR_MISMATCH, then one NR_MISMATCH job alone so that LAST_CODE shows it
+  task automatic run_nr_checks();
+    setup_ring(16);
+    lite_write(REG_CTRL, 32'h1);
+    error_code_pct = 50;
+    for (int job = 0; job < 40; job++) begin
+      fields_t f;
+      f = random_good();
+      f.nr = job % 4;
+      post_job(f);
+    end
+    wait_ring_idle(40000);
+    check_and_clear_irq("NR codes");
+    error_code_pct = 20;
+    for (int nr = 0; nr < 2; nr++) begin
+      fields_t f;
+      f = random_good();
+      f.nr = nr;
+      forced_input_code_on = 1'b1;
+      forced_input_code = STATUS_NR_MISMATCH;
+      post_job(f);
+      wait_ring_idle(20000);
+      forced_input_code_on = 1'b0;
+      lite_expect(REG_STATUS, 32'h3F7, {22'd0, 2'd0, 4'(STATUS_NR_MISMATCH), 4'd0},
+                  "STATUS after an NR_MISMATCH job");
+      check_and_clear_irq("NR_MISMATCH job");
+    end
+  endtask
+
   // Two to four candidate modulations
   function automatic int unsigned random_candidates();
     int unsigned candidates;
@@ -1573,8 +1625,11 @@ module tb_job_proc;
     wait_ring_idle(20000);
     check_and_clear_irq("write error, early enable");
     if (discard_enabled_cycles - discards_before != 1 || drop_cycles != drops_before) begin
-      fail($sformatf("early enable: %0d discard cycles and %0d drop cycles, expected 1 and 0",
-                     discard_enabled_cycles - discards_before, drop_cycles - drops_before));
+      fail($sformatf(
+           "early enable: %0d discard cycles and %0d drop cycles, expected 1 and 0",
+           discard_enabled_cycles - discards_before,
+           drop_cycles - drops_before
+           ));
     end
     input_cycles_min = 0;
     input_cycles_max = 30;
@@ -2079,6 +2134,9 @@ module tb_job_proc;
     lite_ar_cycle = -1;
     lite_write_cycle = -2;
     error_code_pct = 20;
+    forced_input_code_on = 1'b0;
+    forced_input_code = STATUS_OK;
+    foreach (nr_outcomes[nr, code]) nr_outcomes[nr][code] = 0;
     input_cycles_min = 0;
     input_cycles_max = 30;
     pack_delay_min = 0;
@@ -2110,6 +2168,8 @@ module tb_job_proc;
     set_traffic(40);
     run_field_checks();
     $display("tb_job_proc: field checks done, %0d jobs", completions);
+    run_nr_checks();
+    $display("tb_job_proc: NR checks done, %0d jobs", completions);
     run_interference_checks();
     $display("tb_job_proc: interference checks done, %0d jobs", completions);
     set_traffic(20);
@@ -2165,6 +2225,19 @@ module tb_job_proc;
           $sformatf(
           "%0d fetch error events for %0d failed fetches", fetch_error_pulses, fetch_errors_injected
           ));
+    end
+    for (int nr = 0; nr < 4; nr++) begin
+      $display(
+          "tb_job_proc: NR code %0d: %0d OK, %0d FIELD_ERROR, %0d NR_MISMATCH, %0d other", nr,
+          nr_outcomes[nr][STATUS_OK], nr_outcomes[nr][STATUS_FIELD_ERROR],
+          nr_outcomes[nr][STATUS_NR_MISMATCH],
+          nr_outcomes[nr].sum() - nr_outcomes[nr][STATUS_OK] - nr_outcomes[nr][STATUS_FIELD_ERROR] - nr_outcomes[nr][STATUS_NR_MISMATCH]);
+      if (nr < 2 && (nr_outcomes[nr][STATUS_OK] == 0 || nr_outcomes[nr][STATUS_NR_MISMATCH] == 0)) begin
+        fail($sformatf("NR code %0d never completed as OK and as NR_MISMATCH", nr));
+      end
+      if (nr >= 2 && nr_outcomes[nr][STATUS_FIELD_ERROR] == 0) begin
+        fail($sformatf("NR code %0d never completed as FIELD_ERROR", nr));
+      end
     end
     $display("tb_job_proc: %0d jobs completed in %0d cycles", completions, cycle);
     if (errors == 0) begin

@@ -70,7 +70,8 @@ module dsd_health
   localparam int ITERATIVE_RES = HEALTH_ITERATIVE_RES;
   localparam int APRI_DROPPED_PACKETS = HEALTH_APRI_DROPPED_PACKETS;
   localparam int APRI_CLAMPED_BYTES = HEALTH_APRI_CLAMPED_BYTES;
-  localparam int NUM_COUNTERS = APRI_CLAMPED_BYTES + 1;
+  localparam int NR_MISMATCH_JOBS = HEALTH_NR_MISMATCH_JOBS;
+  localparam int NUM_COUNTERS = NR_MISMATCH_JOBS + 1;
 
   // The largest step is one result's visits or prunes
   localparam int STEP_W = CAP_W;
@@ -96,6 +97,8 @@ module dsd_health
     end
     tap_step[JOBS_BY_CODE+int'(STATUS_BUS_ERROR)] = tap_step[JOBS_BY_CODE+int'(STATUS_BUS_ERROR)] +
         STEP_W'(jp_health_write_error) + STEP_W'(jp_health_fetch_error);
+    tap_step[NR_MISMATCH_JOBS] = STEP_W'(jp_health_job_valid &&
+                                         jp_health_job_code == STATUS_NR_MISMATCH);
     for (int interferer = 0; interferer < INTERFERERS; interferer++) begin
       for (int modulation = 0; modulation < MODULATIONS; modulation++) begin
         tap_step[VOTES+MODULATIONS*interferer+modulation] =

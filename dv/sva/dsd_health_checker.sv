@@ -9,18 +9,20 @@ module dsd_health_checker
     parameter int STEP_W         = 9,
     parameter int STALE_INDEX    = 30
 ) (
-    input logic                                                  clk,
-    input logic                                                  rst_n,
-    input logic                                                  regs_health_clear,
-    input logic [HEALTH_WORDS_ITERATIVE-1:0][   AXIL_DATA_W-1:0] health_regs_counters,
-    input logic [                       1:0]                     inbuf_health_stale,
-    input logic                                                  inbuf_health_apri_dropped,
-    input logic [  $clog2(AXIS_BYTES+1)-1:0]                     inbuf_health_apri_clamped,
-    input logic                                                  llr_health_result_valid,
-    input logic                                                  llr_health_iterative,
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     regs_health_clear,
+    input logic    [HEALTH_WORDS_ITERATIVE-1:0][   AXIL_DATA_W-1:0] health_regs_counters,
+    input logic    [                       1:0]                     inbuf_health_stale,
+    input logic                                                     inbuf_health_apri_dropped,
+    input logic    [  $clog2(AXIS_BYTES+1)-1:0]                     inbuf_health_apri_clamped,
+    input logic                                                     llr_health_result_valid,
+    input logic                                                     llr_health_iterative,
+    input logic                                                     jp_health_job_valid,
+    input status_e                                                  jp_health_job_code,
     // Internal state
-    input logic [          NUM_COUNTERS-1:0][        STEP_W-1:0] step,
-    input logic [          NUM_COUNTERS-1:0][HEALTH_COUNT_W-1:0] count_q
+    input logic    [          NUM_COUNTERS-1:0][        STEP_W-1:0] step,
+    input logic    [          NUM_COUNTERS-1:0][HEALTH_COUNT_W-1:0] count_q
 );
 
   localparam logic [HEALTH_COUNT_W-1:0] COUNT_MAX = '1;
@@ -150,6 +152,27 @@ module dsd_health_checker
         "dsd_health: ITERATIVE_RES step %0d without an iterative result", step[HEALTH_ITERATIVE_RES]
     );
 
+  // NR_MISMATCH_JOBS takes the one code that JOBS_BY_CODE has no word for
+  logic nr_mismatch_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nr_mismatch_expected <= 1'b0;
+    end else begin
+      nr_mismatch_expected <= jp_health_job_valid && jp_health_job_code == STATUS_NR_MISMATCH;
+    end
+  end
+
+  assert_nr_mismatch_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step[HEALTH_NR_MISMATCH_JOBS] == STEP_W'(nr_mismatch_expected))
+  else
+    $error(
+        "dsd_health: NR_MISMATCH_JOBS step %0d, expected %0d",
+        step[HEALTH_NR_MISMATCH_JOBS],
+        nr_mismatch_expected
+    );
+
   for (genvar index = NUM_COUNTERS; index < HEALTH_WORDS_ITERATIVE; index++) begin : g_reserved
     assert_reserved_zero :
     assert property (@(posedge clk) health_regs_counters[index] == '0)
@@ -182,6 +205,8 @@ bind dsd_health dsd_health_checker #(
     .inbuf_health_apri_clamped(inbuf_health_apri_clamped),
     .llr_health_result_valid  (llr_health_result_valid),
     .llr_health_iterative     (llr_health_iterative),
+    .jp_health_job_valid      (jp_health_job_valid),
+    .jp_health_job_code       (jp_health_job_code),
     .step                     (step),
     .count_q                  (count_q)
 );

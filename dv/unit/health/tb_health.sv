@@ -6,6 +6,7 @@ module tb_health;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SAT_COUNT_W = $clog2(LLRS_MAX + 1);
   localparam int CLAMPED_W = $clog2(AXIS_BYTES + 1);
+  // Codes 0 to 6 have a JOBS_BY_CODE word, code 7 a word of its own
   localparam int STATUS_CODES = 7;
 
   // Counter offsets of the register map
@@ -30,7 +31,8 @@ module tb_health;
   localparam int OFFSET_ITERATIVE_RES = 'h17C;
   localparam int OFFSET_APRI_DROPPED_PACKETS = 'h180;
   localparam int OFFSET_APRI_CLAMPED_BYTES = 'h184;
-  localparam int OFFSET_END = 'h188;
+  localparam int OFFSET_NR_MISMATCH_JOBS = 'h188;
+  localparam int OFFSET_END = 'h18C;
   localparam int WORDS = (OFFSET_END - OFFSET_S1_CAP_HITS) / 4;
 
   logic clk;
@@ -124,7 +126,8 @@ module tb_health;
   int     clears;
   int     clears_met;
   int     saturated_seen     [NUM_WIDTHS];
-  int     iterative_saturated[         3];
+  int     iterative_saturated[         4];
+  int     nr_mismatch_jobs;
   int     resets;
   int     first_reads;
 
@@ -167,9 +170,11 @@ module tb_health;
     steps[word(OFFSET_SIGMA0_PRBS)] = longint'(inbuf_health_sigma0);
     steps[word(OFFSET_SATURATED_PRBS)] = longint'(inbuf_health_saturated);
     steps[word(OFFSET_ERASED_RES)] = longint'(rob_health_erased);
-    if (jp_health_job_valid) begin
+    if (jp_health_job_valid && int'(jp_health_job_code) < STATUS_CODES) begin
       steps[word(OFFSET_JOBS_BY_CODE)+int'(jp_health_job_code)] += 1;
     end
+    steps[word(OFFSET_NR_MISMATCH_JOBS)] =
+        longint'(jp_health_job_valid && jp_health_job_code == STATUS_NR_MISMATCH);
     steps[word(
         OFFSET_JOBS_BY_CODE
     )+int'(STATUS_BUS_ERROR)] += longint'(jp_health_write_error) + longint'(jp_health_fetch_error);
@@ -279,6 +284,7 @@ module tb_health;
 
     tap_steps(tap_now);
     llr_steps(llr_now);
+    nr_mismatch_jobs += int'(tap_now[word(OFFSET_NR_MISMATCH_JOBS)]);
     for (int index = 0; index < WORDS; index++) begin
       tap_events[index].push_back(tap_now[index]);
       llr_events[index].push_back(llr_now[index]);
@@ -323,7 +329,7 @@ module tb_health;
     inbuf_health_stale        = '0;
     rob_health_erased         = 1'b0;
     jp_health_job_valid       = 1'b0;
-    jp_health_job_code        = status_e'(random_range(STATUS_CODES - 1));
+    jp_health_job_code        = status_e'(random_range(STATUS_CODES));
     jp_health_write_error     = 1'b0;
     jp_health_fetch_error     = 1'b0;
     cls_health_votes          = '0;
@@ -390,7 +396,7 @@ module tb_health;
     inbuf_health_stale = 2'b11;
     rob_health_erased = 1'b1;
     jp_health_job_valid = 1'b1;
-    jp_health_job_code = STATUS_OK;
+    jp_health_job_code = STATUS_NR_MISMATCH;
     jp_health_fetch_error = 1'b1;
     cls_health_votes = '1;
     cls_health_rerun = 1'b1;
@@ -457,6 +463,22 @@ module tb_health;
              counters[0][word(
                  OFFSET_JOBS_BY_CODE
              )+int'(STATUS_BUS_ERROR)]
+             ));
+      end
+      if (counters[0][word(
+              OFFSET_NR_MISMATCH_JOBS
+          )] != 32'(offset >= 0) || counters[0][word(
+              OFFSET_JOBS_BY_CODE
+          )+int'(STATUS_OK)] != '0) begin
+        fail($sformatf(
+             "NR_MISMATCH job at clear offset %0d: NR_MISMATCH_JOBS reads %0d, OK jobs %0d",
+             offset,
+             counters[0][word(
+                 OFFSET_NR_MISMATCH_JOBS
+             )],
+             counters[0][word(
+                 OFFSET_JOBS_BY_CODE
+             )+int'(STATUS_OK)]
              ));
       end
       if (counters[0][word(OFFSET_STALE_PACKETS)] != ((offset >= 0) ? 32'd2 : 32'd0)) begin
@@ -550,19 +572,20 @@ module tb_health;
     end
     rng_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
     repeat (4) void'(random_bits());
-    errors        = 0;
-    cycle         = 0;
-    clears        = 0;
-    clears_met    = 0;
-    resets        = 0;
-    first_reads   = 0;
-    tap_start     = 0;
-    llr_start     = 0;
-    reset_seen    = 1'b0;
-    traffic_on    = 1'b0;
-    event_percent = 50;
-    clear_percent = 0;
-    big_values    = 1'b0;
+    errors           = 0;
+    cycle            = 0;
+    clears           = 0;
+    clears_met       = 0;
+    resets           = 0;
+    first_reads      = 0;
+    nr_mismatch_jobs = 0;
+    tap_start        = 0;
+    llr_start        = 0;
+    reset_seen       = 1'b0;
+    traffic_on       = 1'b0;
+    event_percent    = 50;
+    clear_percent    = 0;
+    big_values       = 1'b0;
     foreach (saturated_seen[dut]) saturated_seen[dut] = 0;
     foreach (iterative_saturated[index]) iterative_saturated[index] = 0;
     foreach (tap_total[index]) tap_total[index] = 0;
@@ -621,9 +644,12 @@ module tb_health;
     $display("tb_health: saturated reads %0d at width %0d, %0d at width %0d", saturated_seen[1],
              width_of(1), saturated_seen[2], width_of(2));
     $display(
-        "tb_health: ITERATIVE_RES, APRI_DROPPED_PACKETS and APRI_CLAMPED_BYTES saturated %0d, %0d and %0d times at width %0d",
-        iterative_saturated[0], iterative_saturated[1], iterative_saturated[2], width_of(1));
-    if (clears_met == 0 || saturated_seen[1] == 0 || saturated_seen[2] == 0 || resets == 0) begin
+        "tb_health: ITERATIVE_RES, APRI_DROPPED_PACKETS, APRI_CLAMPED_BYTES and NR_MISMATCH_JOBS saturated %0d, %0d, %0d and %0d times at width %0d",
+        iterative_saturated[0], iterative_saturated[1], iterative_saturated[2],
+        iterative_saturated[3], width_of(1));
+    $display("tb_health: %0d jobs completed as NR_MISMATCH", nr_mismatch_jobs);
+    if (clears_met == 0 || saturated_seen[1] == 0 || saturated_seen[2] == 0 || resets == 0 ||
+        nr_mismatch_jobs == 0) begin
       fail("clear, saturation or reset never exercised");
     end
     foreach (iterative_saturated[index]) begin

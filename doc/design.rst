@@ -143,6 +143,18 @@ with the sign at NR = 8), an arithmetic shift, and saturation to the signed
 16-bit range. A saturated ȳ of a level in use erases the RE
 (``ERASE_NUMERIC``). F and s come from the QR unit.
 
+In hardware every level is summed over all eight antennas at either NR. An RE
+passes twice through an eight-stage pipeline, two levels per pass, so 64
+multipliers (two levels, eight antennas, four real products) give one RE every
+two cycles. The stages hold the operands, the real products, the complex terms,
+the sums of two and of four antennas, the whole sum with the rounding term, the
+rounding add with the shift, and the saturation, so no stage holds more than
+one 16x16 product or one add in series. At NR = 4 antennas 4 to 7 of the
+samples and of the filter are zero and add nothing. The group register holds
+the full 4 x 8 filter of an NR = 8 group. The rotation's checker asserts that
+every RE it takes is whole, that is, it has its group's NR and at NR = 4 its
+antennas 4 to 7 are zero.
+
 The dispatcher sends erased REs to the LLR unit as ``erasure_t`` and all others
 to an engine as ``task_t`` with the job's T1, b, cap and Lmax. Engines return a
 ``result_t`` per RE, the LLR unit turns it into ``llr_out_t``, and the reorder

@@ -1,7 +1,9 @@
 // Rotation: applies the QR unit's filter to the four REs of each group
 //
 // An RE goes through the multiply pipeline in two passes of two levels each,
-// so 32 multipliers give one RE every two cycles. Issue is limited by credits
+// every level summed over all eight antennas, so 64 multipliers give one RE
+// every two cycles at either NR. At NR = 4 antennas 4 to 7 of the samples and
+// of the filter are zero and add nothing. Issue is limited by credits
 // for the output FIFO, so the pipeline itself never stalls. At the FIFO head
 // each RE allocates its reorder-buffer tag and then waits in a two-entry
 // buffer for the dispatcher. In an interference job, each group record also
@@ -19,7 +21,7 @@ module dsd_rotate
     input logic                      jp_flush,
 
     // Groups and samples
-    // The sample slot is only checked by assertions
+    // The sample slot and the NR bits are only checked by assertions
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic    qr_rot_valid,
     output logic    rot_qr_ready,
@@ -51,7 +53,8 @@ module dsd_rotate
   localparam int PRODUCT_W = 2 * IQ_W;
   localparam int TERM_W = PRODUCT_W + 1;
   localparam int PAIR_W = TERM_W + 1;
-  localparam int SUM_W = PAIR_W + 1;
+  localparam int QUAD_W = PAIR_W + 1;
+  localparam int SUM_W = QUAD_W + 1;
   // Beyond this shift every sum rounds to 0, so larger exponents are clamped
   localparam int SHIFT_MAX = SUM_W;
   localparam int ROUND_W = SUM_W + 2;
@@ -124,6 +127,11 @@ module dsd_rotate
     logic signed [PAIR_W-1:0] im;
   } pair_t;
 
+  typedef struct packed {
+    logic signed [QUAD_W-1:0] re;
+    logic signed [QUAD_W-1:0] im;
+  } quad_t;
+
   typedef logic signed [ROUND_W-1:0] round_t;
 
   typedef struct packed {
@@ -134,13 +142,13 @@ module dsd_rotate
   // Group held for its four REs
   logic run_q;
   logic group_valid_q;
-  cplx16_t [MAX_LAYERS-1:0][NUM_RX-1:0] filt_q;
+  cplx16_t [MAX_LAYERS-1:0][MAX_RX-1:0] filt_q;
   logic [MAX_LAYERS-1:0][FILT_EXP_W-1:0] filt_exp_q;
   logic group_last_q;
   re_meta_t group_meta_q;
   logic [1:0] re_index_q;
   logic pass_q;
-  cplx16_t [NUM_RX-1:0] y_hold_q;
+  cplx16_t [MAX_RX-1:0] y_hold_q;
   logic credit_ok;
   logic issue_first;
   logic issue_second;
@@ -180,15 +188,15 @@ module dsd_rotate
   logic [STAGES-1:0] pass_stage_q;
   re_meta_t meta_q[STAGES];
   logic [LANES-1:0] used_q[STAGES];
-  cplx16_t [LANES-1:0][NUM_RX-1:0] y_p0;
-  cplx16_t [LANES-1:0][NUM_RX-1:0] filt_p0;
+  cplx16_t [LANES-1:0][MAX_RX-1:0] y_p0;
+  cplx16_t [LANES-1:0][MAX_RX-1:0] filt_p0;
   logic [LANES-1:0][SHIFT_W-1:0] shift_q[STAGES];
-  products_t [LANES-1:0][NUM_RX-1:0] product_p1;
-  term_t [LANES-1:0][NUM_RX-1:0] term_p2;
-  pair_t [LANES-1:0][1:0] pair_p3;
-  wide_t [LANES-1:0] sum_p4;
-  round_t [LANES-1:0] half_p4;
-  wide_t [LANES-1:0] round_p5;
+  products_t [LANES-1:0][MAX_RX-1:0] product_p1;
+  term_t [LANES-1:0][MAX_RX-1:0] term_p2;
+  pair_t [LANES-1:0][MAX_RX/2-1:0] pair_p3;
+  quad_t [LANES-1:0][1:0] quad_p4;
+  round_t [LANES-1:0] half_p5;
+  wide_t [LANES-1:0] sum_p5;
   wide_t [LANES-1:0] shifted_p6;
   cplx16_t [LANES-1:0] ybar_p7;
   logic [LANES-1:0] saturated_p7;
@@ -492,7 +500,7 @@ module dsd_rotate
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < MAX_RX; r++) begin
           product_p1[lane][r].rr <= filt_p0[lane][r].re * y_p0[lane][r].re;
           product_p1[lane][r].ii <= filt_p0[lane][r].im * y_p0[lane][r].im;
           product_p1[lane][r].ri <= filt_p0[lane][r].re * y_p0[lane][r].im;
@@ -506,7 +514,7 @@ module dsd_rotate
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < MAX_RX; r++) begin
           term_p2[lane][r].re <= TERM_W'(product_p1[lane][r].rr) - TERM_W'(product_p1[lane][r].ii);
           term_p2[lane][r].im <= TERM_W'(product_p1[lane][r].ri) + TERM_W'(product_p1[lane][r].ir);
         end
@@ -518,7 +526,7 @@ module dsd_rotate
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        for (int pair = 0; pair < 2; pair++) begin
+        for (int pair = 0; pair < MAX_RX / 2; pair++) begin
           pair_p3[lane][pair].re <= PAIR_W'(term_p2[lane][2*pair].re) +
                                     PAIR_W'(term_p2[lane][2*pair+1].re);
           pair_p3[lane][pair].im <= PAIR_W'(term_p2[lane][2*pair].im) +
@@ -528,37 +536,44 @@ module dsd_rotate
     end
   end
 
-  // p4 sum over antennas and the rounding term
+  // p4 antenna quads
   always_ff @(posedge clk) begin
     if (valid_q[3]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        sum_p4[lane].re <= ROUND_W'(pair_p3[lane][0].re) + ROUND_W'(pair_p3[lane][1].re);
-        sum_p4[lane].im <= ROUND_W'(pair_p3[lane][0].im) + ROUND_W'(pair_p3[lane][1].im);
-        if (shift_q[3][lane] == '0) begin
-          half_p4[lane] <= '0;
-        end else begin
-          half_p4[lane] <= round_t'(1) << (shift_q[3][lane] - 1'b1);
+        for (int quad = 0; quad < 2; quad++) begin
+          quad_p4[lane][quad].re <= QUAD_W'(pair_p3[lane][2*quad].re) +
+                                    QUAD_W'(pair_p3[lane][2*quad+1].re);
+          quad_p4[lane][quad].im <= QUAD_W'(pair_p3[lane][2*quad].im) +
+                                    QUAD_W'(pair_p3[lane][2*quad+1].im);
         end
       end
     end
   end
 
-  // p5 rounding
+  // p5 sum over antennas and the rounding term
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        round_p5[lane].re <= sum_p4[lane].re + half_p4[lane];
-        round_p5[lane].im <= sum_p4[lane].im + half_p4[lane];
+        sum_p5[lane].re <= ROUND_W'(quad_p4[lane][0].re) + ROUND_W'(quad_p4[lane][1].re);
+        sum_p5[lane].im <= ROUND_W'(quad_p4[lane][0].im) + ROUND_W'(quad_p4[lane][1].im);
+        if (shift_q[4][lane] == '0) begin
+          half_p5[lane] <= '0;
+        end else begin
+          half_p5[lane] <= round_t'(1) << (shift_q[4][lane] - 1'b1);
+        end
       end
     end
   end
 
-  // p6 arithmetic shift
+  // p6 rounding and arithmetic shift
+  // We add the rounding term in the shift's stage to keep eight stages at
+  // eight antennas. The add and the shift together are still far shorter than
+  // a multiply stage.
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        shifted_p6[lane].re <= round_p5[lane].re >>> shift_q[5][lane];
-        shifted_p6[lane].im <= round_p5[lane].im >>> shift_q[5][lane];
+        shifted_p6[lane].re <= (sum_p5[lane].re + half_p5[lane]) >>> shift_q[5][lane];
+        shifted_p6[lane].im <= (sum_p5[lane].im + half_p5[lane]) >>> shift_q[5][lane];
       end
     end
   end

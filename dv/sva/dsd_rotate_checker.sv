@@ -7,6 +7,7 @@ module dsd_rotate_checker
     input logic                   jp_flush,
     input logic                   qr_rot_valid,
     input logic                   rot_qr_ready,
+    input qr_out_t                qr_rot_group,
     input logic                   inbuf_rot_valid,
     input logic                   rot_inbuf_ready,
     input rx_t                    inbuf_rot_rx,
@@ -90,6 +91,34 @@ module dsd_rotate_checker
   assert_slot_match :
   assert property (@(posedge clk) disable iff (!rst_n) issue_first |-> inbuf_rot_rx.slot == group_slot)
   else $error("dsd_rotate: sample slot differs from its group");
+
+  // Every RE taken is whole: it has its group's NR, and at NR = 4 antennas
+  // 4 to 7 are zero. An RE of the wrong shape comes from a fault in the input
+  // buffer, and the sum over eight antennas would take it in silently.
+  logic group_nr8_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_nr8_q <= 1'b0;
+    end else if (qr_rot_valid && rot_qr_ready && !jp_flush) begin
+      group_nr8_q <= qr_rot_group.nr8;
+    end
+  end
+
+  assert_re_nr_of_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_first |-> inbuf_rot_rx.nr8 == group_nr8_q)
+  else
+    $error(
+        "dsd_rotate: RE at NR = %0d in a group at NR = %0d",
+        inbuf_rot_rx.nr8 ? 8 : 4,
+        group_nr8_q ? 8 : 4
+    );
+
+  assert_re_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_first && !inbuf_rot_rx.nr8 |-> inbuf_rot_rx.y[MAX_RX-1:RX_PER_BEAT] == '0)
+  else $error("dsd_rotate: RE at NR = 4 with samples on antennas 4 to 7");
 
   // Credits keep the output FIFO from overflowing
   assert_fifo_room :
@@ -248,6 +277,7 @@ bind dsd_rotate dsd_rotate_checker u_rotate_checker (
     .jp_flush            (jp_flush),
     .qr_rot_valid        (qr_rot_valid),
     .rot_qr_ready        (rot_qr_ready),
+    .qr_rot_group        (qr_rot_group),
     .inbuf_rot_valid     (inbuf_rot_valid),
     .rot_inbuf_ready     (rot_inbuf_ready),
     .inbuf_rot_rx        (inbuf_rot_rx),

@@ -1,4 +1,4 @@
-// Rotation unit test: random groups against the rotation formula
+// Rotation unit test: random groups at both NR against the rotation formula
 module tb_rotate;
   import dsd_pkg::*;
   import dsd_model_pkg::*;
@@ -102,6 +102,14 @@ module tb_rotate;
   int fifo_empty_waits;
   int flushes_with_records;
   int perm_groups;
+
+  // Receive antenna counts in stream order
+  int nr4_res;
+  int nr8_res;
+  int nr_switches;
+  int widest_groups;
+  bit previous_nr8;
+  bit any_group;
 
   // Window reference, run on every group the rotation takes
   typedef struct packed {
@@ -252,13 +260,16 @@ module tb_rotate;
       0: return 16'($urandom);
       1: return 16'($signed(($urandom % 512)) - 256);
       2: return ($urandom % 2) ? 16'h8000 : 16'h7fff;
+      4: return 16'h8000;
       default: return 16'($signed(($urandom % 16384)) - 8192);
     endcase
   endfunction
 
-  // Reference: ybar_k = sat16((sum_r F_kr y_r + h) >> s_k)
+  // Reference: ybar_k = sat16((sum_{r<NR} F_kr y_r + h) >> s_k)
   function automatic void reference(input qr_out_t group, input rx_t rx, input logic [2:0] nt,
                                     output cplx16_t [MAX_LAYERS-1:0] ybar, output bit saturated);
+    int antennas;
+    antennas  = group.nr8 ? 8 : 4;
     saturated = 0;
     for (int k = 0; k < MAX_LAYERS; k++) begin
       longint acc_re;
@@ -267,7 +278,7 @@ module tb_rotate;
       int shift;
       acc_re = 0;
       acc_im = 0;
-      for (int r = 0; r < NUM_RX; r++) begin
+      for (int r = 0; r < antennas; r++) begin
         longint fr;
         longint fi;
         longint yr;
@@ -392,12 +403,17 @@ module tb_rotate;
     logic [2:0] nt;
     job_cfg_t cfg;
     int order[MAX_LAYERS];
-    kind = $urandom % 4;
-    cfg = jp_cfg[slot];
+    kind = ($urandom % 64 == 0) ? 4 : $urandom % 4;
+    cfg  = jp_cfg[slot];
+    if (any_group && cfg.nr8 != previous_nr8) nr_switches++;
+    previous_nr8 = cfg.nr8;
+    any_group = 1'b1;
+    if (kind == 4 && cfg.nr8) widest_groups++;
     nt = cfg.nt;
     group = '0;
     group.slot = SLOT_W'(slot);
     group.last = last;
+    group.nr8 = cfg.nr8;
     group.symbol = (symbol < 0) ? SYM_W'($urandom) : SYM_W'(symbol);
     group.prb = (prb < 0) ? PRB_W'($urandom) : PRB_W'(prb);
     group.sub = (sub < 0) ? SUB_W'($urandom % 3) : SUB_W'(sub);
@@ -426,7 +442,7 @@ module tb_rotate;
         group.perm[k] = (cfg.ni != 0) ? 2'(order[k]) : 2'($urandom);
       end
       if (cfg.ni != 0 && k >= int'(cfg.ns) && k < int'(nt)) group.drop[k] = ($urandom % 3 == 0);
-      for (int r = 0; r < NUM_RX; r++) begin
+      for (int r = 0; r < (cfg.nr8 ? MAX_RX : RX_PER_BEAT); r++) begin
         group.filt[k][r].re = random_sample(kind);
         group.filt[k][r].im = random_sample(kind);
       end
@@ -448,12 +464,16 @@ module tb_rotate;
       re_t re;
       rob_meta_t meta;
       bit saturated;
+      rx = '0;
       rx.slot = SLOT_W'(slot);
-      for (int r = 0; r < NUM_RX; r++) begin
+      rx.nr8 = cfg.nr8;
+      for (int r = 0; r < (cfg.nr8 ? MAX_RX : RX_PER_BEAT); r++) begin
         rx.y[r].re = random_sample(kind);
         rx.y[r].im = random_sample(kind);
       end
       rx_queue.push_back(rx);
+      nr4_res += int'(!cfg.nr8);
+      nr8_res += int'(cfg.nr8);
       re = '0;
       reference(group, rx, nt, re.ybar, saturated);
       cross_check(group, rx, nt, re.ybar, saturated);
@@ -673,6 +693,7 @@ module tb_rotate;
         jp_cfg[slot].mod[l] = mod_e'($urandom % 4);
       end
       jp_cfg[slot].seq = SEQ_W'($urandom);
+      jp_cfg[slot].nr8 = 1'($urandom);
       jp_cfg[slot].prb_count = PRB_W'(1 + $urandom % 24);
       jp_cfg[slot].group_prbs = GROUP_PRBS_W'(1 + $urandom % 26);
       jp_cfg[slot].vote_n = VOTE_N_W'(1 + $urandom % VOTE_N_MAX);
@@ -856,6 +877,12 @@ module tb_rotate;
     fifo_empty_waits = 0;
     flushes_with_records = 0;
     perm_groups = 0;
+    nr4_res = 0;
+    nr8_res = 0;
+    nr_switches = 0;
+    widest_groups = 0;
+    previous_nr8 = 1'b0;
+    any_group = 1'b0;
     jp_flush = 1'b0;
     discard = 1'b0;
     long_alloc_stall = 1'b0;
@@ -869,7 +896,10 @@ module tb_rotate;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Full rate: four REs per group in at most eight cycles
+    // Full rate: four REs per group in at most eight cycles, with the two
+    // slots at different NR so that groups of both come back to back
+    jp_cfg[0].nr8 = 1'b1;
+    jp_cfg[1].nr8 = 1'b0;
     add_traffic(64);
     @(posedge clk);
     start_cycle = int'(cycle);
@@ -1085,9 +1115,17 @@ module tb_rotate;
       $error("tb_rotate: no saturated RE was generated");
       errors++;
     end
+    if (nr4_res == 0 || nr8_res == 0 || nr_switches < 10 || widest_groups == 0) begin
+      $error("tb_rotate: NR cases not reached (%0d REs at NR = 8, %0d NR changes, %0d widest)",
+             nr8_res, nr_switches, widest_groups);
+      errors++;
+    end
     if (errors == 0) begin
       $display("tb_rotate: %0d REs checked, %0d saturated, %0d agreed with the model", disp_count,
                saturated_count, model_checks);
+      $display(
+          "tb_rotate: %0d REs at NR = 8, %0d changes of NR between groups, %0d groups of -32768 at NR = 8",
+          nr8_res, nr_switches, widest_groups);
       $display(
           "tb_rotate: %0d groups opened, %0d shorter than N, %0d after a flush inside a window, %0d openings cut by a flush",
           opens_seen, short_groups_seen, cut_windows, flush_cut_opens);

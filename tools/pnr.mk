@@ -17,7 +17,7 @@ EQ_BUDGET_S ?= 3600
 # engine's cycle. Both are laid out whole, one at a time, with the limit
 # lifted on the command line:
 #   make pnr-unit UNIT=dsd_engine PNR_CELL_LIMIT=125000
-#   make pnr-unit UNIT=dsd_rotate PNR_CELL_LIMIT=70000
+#   make pnr-unit UNIT=dsd_rotate PNR_CELL_LIMIT=90000
 PNR_UNITS ?= dsd_regs dsd_job_proc dsd_input_buf dsd_dispatch dsd_llr \
   dsd_classifier dsd_rob dsd_packer dsd_health
 PNR_QR_PARTS ?= dsd_qr_scale dsd_qr_gram \

@@ -140,27 +140,27 @@ requirements let a layout take whole, so `make pnr` lays out the design unit by
 unit from one `syn/pnr/config.mk` and one `syn/pnr/dsd_pnr.sdc`. Units under
 40,000 cells are laid out whole. The QR unit is laid out as its frames
 (`dsd_qr_scale`, `dsd_qr_gram`, and `dsd_qr_solve` and `dsd_qr_update` at each
-level). The rotation (63,594 cells) and the engine (about 124,000 cells) are
+level). The rotation (86,334 cells) and the engine (about 124,000 cells) are
 laid out whole although they are past that limit. The rotation has no parts
 and no size parameter, and the engine's sub-modules hold no registers and pass
 whole context records (tens of thousands of ports each), so a layout of one of
 them alone would time nothing of the engine's cycle. `make pnr` lays out the
 units and frames, and the two whole units run as `make pnr-unit
 UNIT=dsd_engine PNR_CELL_LIMIT=125000` and `make pnr-unit UNIT=dsd_rotate
-PNR_CELL_LIMIT=70000`, followed by `make pnr-report UNITS="dsd_engine
+PNR_CELL_LIMIT=90000`, followed by `make pnr-report UNITS="dsd_engine
 dsd_rotate"`.
 
 | layout | cells after layout | slow corner setup / hold (ps) | fast corner setup / hold (ps) |
 |---|---|---|---|
 | `dsd_regs` | 4,425 | +972.7 / +51.9 | +1024.6 / +33.1 |
-| `dsd_job_proc` | 5,588 | +821.3 / +35.4 | +954.7 / +27.4 |
+| `dsd_job_proc` | 5,634 | +814.7 / +30.7 | +949.1 / +29.4 |
 | `dsd_input_buf` | 36,960 | +419.5 / +52.8 | +768.7 / +12.0 |
 | `dsd_dispatch` | 26,896 | +505.2 / +26.8 | +800.7 / +20.2 |
 | `dsd_llr` | 55,410 | +432.0 / +40.8 | +759.8 / +20.6 |
 | `dsd_classifier` | 12,454 | +873.6 / +53.6 | +1516.1 / +13.6 |
 | `dsd_rob` | 20,836 | +913.3 / +25.1 | +997.5 / +23.9 |
 | `dsd_packer` | 6,314 | +1332.4 / +38.5 | +1700.8 / +25.7 |
-| `dsd_health` | 10,127 | +801.3 / +53.7 | +945.2 / +35.5 |
+| `dsd_health` | 10,380 | +722.0 / +56.2 | +900.0 / +35.6 |
 | `dsd_qr_scale` | 40,311 | +1037.8 / +38.8 | +1707.2 / +23.0 |
 | `dsd_qr_gram` | 62,862 | +547.6 / +39.9 | +1303.2 / +27.6 |
 | `dsd_qr_solve`, level 0 | 32,965 | +903.2 / +27.3 | +1772.0 / +25.5 |
@@ -171,16 +171,17 @@ dsd_rotate"`.
 | `dsd_qr_update`, level 1 | 55,463 | +290.1 / +45.7 | +1188.8 / +24.3 |
 | `dsd_qr_update`, level 2 | 52,686 | +377.1 / +47.6 | +1261.0 / +23.2 |
 | `dsd_qr_update`, level 3 | 44,693 | +447.5 / +36.1 | +1323.8 / +20.5 |
-| `dsd_rotate` (whole) | 78,963 | +590.1 / +51.4 | +957.0 / +16.7 |
+| `dsd_rotate` (whole) | 110,841 | +493.2 / +44.7 | +890.0 / +13.6 |
 | `dsd_engine` (whole) | 143,328 | +388.6 / +32.3 | +764.6 / +9.3 |
 
 Every layout routes every net with no router DRC violation, and the
 equivalence checker proves each routed netlist equal to its RTL (`make
-pnr-report`). The rows of `dsd_regs`, `dsd_job_proc`, `dsd_input_buf`,
-`dsd_dispatch`, `dsd_llr`, `dsd_health` and `dsd_rotate` are from layouts of
-the design with iterative detection, run with SYNTH_THREADS=3 and
-PNR_CORES=3. The classifier, the reorder buffer, the packer, the QR frames and
-the engine were not laid out again, so their rows are from earlier layouts.
+pnr-report`). The rows of `dsd_job_proc`, `dsd_health` and `dsd_rotate` are
+from layouts of the design with eight receive antennas, and those of
+`dsd_regs`, `dsd_input_buf`, `dsd_dispatch` and `dsd_llr` from the design with
+iterative detection, all run with SYNTH_THREADS=3 and PNR_CORES=3. The
+classifier, the reorder buffer, the packer, the QR frames and the engine were
+not laid out again, so their rows are from earlier layouts.
 The register file's and the LLR unit's ports need more edge than their cells'
 area gives, so their dies are drawn at 30 % and 18 % utilisation. The proofs
 hold every x of a reference strictly, and no reference has one. Cell counts include the hold buffers, which are many because
@@ -214,12 +215,12 @@ hold.
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 124,242 cells, −84.0 ps (missed), +18.2 ps (run with SYNTH_THREADS=3) | `make synth-engine` |
 | QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | register file alone: cells, setup slack, hold slack | met | 1,847 cells, +1124.1 ps, +28.9 ps | `make synth-unit UNIT=dsd_regs` |
-| job processor alone: cells, setup slack, hold slack | met | 3,668 cells, +339.5 ps, +26.0 ps | `make synth-unit UNIT=dsd_job_proc` |
+| job processor alone: cells, setup slack, hold slack | met | 3,679 cells, +330.4 ps, +27.0 ps | `make synth-unit UNIT=dsd_job_proc` |
 | input buffer alone: cells, setup slack, hold slack | met | 29,175 cells, +53.6 ps, +6.5 ps | `make synth-unit UNIT=dsd_input_buf` |
-| rotation alone: cells, setup slack, hold slack | met | 63,594 cells, +144.1 ps, +22.3 ps | `make synth-unit UNIT=dsd_rotate` |
+| rotation alone: cells, setup slack, hold slack | met | 86,334 cells, +88.9 ps, +22.3 ps | `make synth-unit UNIT=dsd_rotate` |
 | dispatcher alone: cells, setup slack, hold slack | met | 16,927 cells, +143.8 ps, +23.0 ps | `make synth-unit UNIT=dsd_dispatch` |
 | LLR unit alone: cells, setup slack, hold slack | met | 29,966 cells, +195.3 ps, +22.2 ps | `make synth-unit UNIT=dsd_llr` |
-| health counters alone: cells, setup slack, hold slack | met | 7,627 cells, +116.9 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
+| health counters alone: cells, setup slack, hold slack | met | 7,794 cells, +163.0 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,260,224 cells, −352.8 ps (missed, inside an engine; −49.9 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (62 s) | `make gls` |
 | unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
@@ -257,8 +258,11 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   the slow corner, so the figure before layout is pessimistic, but the whole
   design has not been laid out. Outside the engines the worst path is the
   rotation's first multiply stage (−49.9 ps, from a filter register with a
-  fan-out of 34 that synthesis leaves unbuffered), which meets alone by
-  +144.1 ps (`make synth-unit UNIT=dsd_rotate`) and after layout by +590.1 ps.
+  fan-out of 34 that synthesis leaves unbuffered). That figure is from the
+  rotation with lanes for four antennas. With lanes for eight antennas the
+  rotation alone meets by +88.9 ps (`make synth-unit UNIT=dsd_rotate`), its
+  worst path again a filter register of that stage, now with a fan-out of 36,
+  and after layout by +493.2 ps. `make synth` has not been run with it.
   The LLR unit's extrinsic stage, which ended the 20 worst paths outside the
   engines at −142.7 ps in the run before, now forms L_E with one carry chain
   and no longer shows among them.

@@ -52,14 +52,21 @@ the job's status has been written. Units look parameters up by the slot that
 travels with every record, so two jobs can be in flight with different
 parameters.
 
+The decode takes NR from word 1 bits 11:10. Codes 2 and 3 fail the field
+check, and ``nr8`` is set for codes 1, 2 and 3, because the input buffer drains
+a rejected job with an invalid code at the lengths of NR = 8. The input buffer
+takes the job's shape from ``jp_cfg[slot].nr8`` and hands it on in every group
+and RE record (``nr8``). The units after the rotation never see it.
+
 ``jp_inbuf_valid`` with ``jp_inbuf_slot`` offers the next job to the input
 buffer, which accepts it (``inbuf_jp_ready``) only after the previous job's
 input has ended. ``inbuf_jp_done`` reports the end of a job's input with the
-code from its packets (OK, LENGTH_ERROR, FRAMING_ERROR or INPUT_TIMEOUT). For a
-rejected job it comes after both packets have been drained, and no record of
-that job leaves the input buffer. ``pack_jp_done`` reports that a job's packet
-has closed, with its RE counts. A job that is not rejected completes when both
-have arrived. Status writes, RING_HEAD and interrupts follow ring order.
+code from its packets (OK, LENGTH_ERROR, FRAMING_ERROR, INPUT_TIMEOUT or
+NR_MISMATCH). For a rejected job it comes after both packets have been drained,
+and no record of that job leaves the input buffer. ``pack_jp_done`` reports
+that a job's packet has closed, with its RE counts. A job that is not rejected
+completes when both have arrived. Status writes, RING_HEAD and interrupts
+follow ring order.
 
 After a failed status write the job processor lets go of the input (interface
 chapter, "Errors"). ``jp_inbuf_discard`` is high while the halted table is
@@ -1065,7 +1072,7 @@ Counters
 The health unit has three more counters, ITERATIVE_RES, APRI_DROPPED_PACKETS
 and APRI_CLAMPED_BYTES, in words 31 to 33 of a counter window of 64 words
 (``HEALTH_WORDS_ITERATIVE``). The register file decodes 0x100 to 0x1FF as that
-window, and words 34 to 63 read zero. The new counters saturate and clear like
+window, and words 35 to 63 read zero. The new counters saturate and clear like
 the others. Their events come in on three ports.
 
 ============================== ===================== ====== =============================================
@@ -1092,6 +1099,10 @@ count one cycle later, and the count reaches its counter three cycles after
 the beat's handshake, as the interface chapter requires. A first beat that the
 intake holds for the next job counts when that job takes it. Until the
 a-priori intake drives them, ``dsd_top`` ties both to 0.
+
+Word 34 holds NR_MISMATCH_JOBS. It takes the same job event as JOBS_BY_CODE
+(``jp_health_job_valid`` with ``jp_health_job_code``, from the acknowledged
+status write), counted when the code is 7, so it needs no port of its own.
 
 Throughput
 ~~~~~~~~~~

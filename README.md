@@ -211,7 +211,7 @@ hold.
 | issue slots beyond the visits of any RE, not counting the passes that prepare an extended level (plain, decided, extended, re-run and resumed runs) | at most 2 | 2 (1 for extended runs) | `make test` (`engine`) |
 | line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 98.70 % of lines, 97.79 % of branches (12 and 18 points excluded), every required cover point of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 44 rows (30 drawn across the units, three of them replaced when their lines were gone, 3 for the health counters, 3 for the classifier and 8 for the RTL of iterative detection): 39 killed, M06, M08, M28 and M43 proved equivalent with eqy, M30 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 44 rows (30 drawn across the units, four of them replaced when their lines were gone, 3 for the health counters, 3 for the classifier and 8 for the RTL of iterative detection): 39 killed, M06, M08, M28 and M43 proved equivalent with eqy, M30 waived | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 124,242 cells, −84.0 ps (missed), +18.2 ps (run with SYNTH_THREADS=3) | `make synth-engine` |
 | QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | register file alone: cells, setup slack, hold slack | met | 1,847 cells, +1124.1 ps, +28.9 ps | `make synth-unit UNIT=dsd_regs` |

@@ -9,8 +9,8 @@ against the requirements added R3-1 to R3-11, a review of the changed plan
 added the R4 rows, the review of the stage-1 look-ahead added R5-1 and
 R5-2, the review of iterative detection added R6-1 to R6-6, the review of
 the sequence window and the time-out over dropped beats added R7-1 to R7-3,
-and the review of its stage 1 and reference metric under priors added R7-4
-and R7-5.
+the review of its stage 1 and reference metric under priors added R7-4
+and R7-5, and the review of eight receive antennas added R8-1 to R8-5.
 Every row names the test or run that exercises it. Top-level
 tests are ``+test=NAME`` of ``tb_top``, unit tests are the folders of
 ``dv/unit``, and the names in parentheses are phases of a unit test.
@@ -222,4 +222,41 @@ R7-5  minor    A front end that sends job J + 1's channel Not taken: the two str
                stuck at the job boundary, because the     packets and jobs"), and the end of the lead
                channel lead does not reach into the next  at the job boundary stays a listed
                job.                                       limitation.
+R8-1  serious  Job 9's descriptor says NR = 4 and the     Each stream's start beat carries the         ``nr8_mismatch`` (the NR bit wrong on the
+               front end sends NR = 8 (1 symbol, 2 PRBs). sender's NR (sample tuser[17], channel       channel stream alone, the sample stream
+               SEQ matches, so groups leave: block group  header bit 33), checked beside SEQ. A        alone and both, in both directions, every
+               1 is rows 4 to 7 of matrix 0, block RE 1   mismatch erases every RE of the job before   RE erased with NR_MISMATCH and the next
+               is antennas 4 to 7 of RE 0, and the REs    any group leaves, with status NR_MISMATCH,   job OK), ``nr8_ring_mix``, ``input_buf``,
+               leave with confident LLRs, flagged only by and the packets drain (interface chapter,    ``job_proc``, model self-test, ``fuzz``.
+               LENGTH_ERROR on the job. A mismatch on the "Input packets and jobs").
+               sample stream alone shows only at TLAST.
+R8-2  serious  Job 5 at NR = 8 with 12 REs: the sender    An RE enters the y FIFO whole, one wide      ``nr8_cut_start``, ``nr8_cut_tlast``,
+               sends 13 beats, then job 6's start beat.   entry of eight antennas. A cut between an    ``nr8_cut_timeout``, ``nr8_cut_abort``
+               With two narrow FIFO entries per RE, RE    RE's two beats discards the taken first      and ``nr8_cut_reset`` (each cut between
+               6's first half sits in the y FIFO, fillers beat, and fillers are whole REs. The         an RE's two beats, followed by a job
+               leave 25 entries for 24 reads, and job 6   rotation's checker asserts that every RE it  checked bit for bit), ``input_buf``, the
+               and every later job read each RE one beat  takes is whole.                              rotation checker's assertion, ``fuzz``.
+               late with status OK. TLAST after an odd
+               beat count, or a time-out between the two
+               beats, does the same.
+R8-3  serious  Iterative NR = 8 job, n = 24: if the       The a-priori record pairs with its RE and is ``nr8_apri`` (iterative jobs at NR = 8
+               a-priori record is taken in the handshake  taken once per RE, so the record FIFO sees   with backpressure on all three inputs,
+               of each sample beat, RE k takes records 2k one push per RE at either NR.                against the model), ``input_apri``,
+               and 2k + 1, the record FIFO fills after                                                 ``fuzz``.
+               four REs, and the second half of the REs
+               is erased while the first half carry wrong
+               priors with status OK.
+R8-4  serious  The NR = 8 slot as one job has 78,624      Every beat count is 17 bits, enough for the  ``nr8_long`` (a 14-symbol, 273-PRB job at
+               sample and 81,900 channel beats, a         largest NR = 8 job that the descriptor       NR = 8), ``target_slot_nr8`` (the slot as
+               14-symbol job 91,728 and 95,550. A 16-bit  allows.                                      one job), ``input_buf``.
+               expected length, remaining count or lead
+               beat number wraps, and the channel packet
+               is judged long on a legal job.
+R8-5  minor    NR code invalid, packets sent at NR = 8 (2 A job rejected for its NR code takes its     ``nr8_invalid_drain`` (exactly this case,
+               x 273 PRBs, 13,104 sample beats), a time-  lengths at NR = 8 (interface chapter,        the next job OK), ``job_proc``, model
+               out cuts the drain after 1,000 beats. If   "Descriptor layout").                        self-test.
+               NR is taken as 4, the allowance covers
+               5,552 of 12,104 late beats, the rest count
+               as idle for the next job, and it times out
+               at INPUT_TIMEOUT = 4,096.
 ===== ======== ========================================== ============================================ =========================================

@@ -1,10 +1,10 @@
 QR unit
 =======
 
-The QR unit turns the channel of one group (four receive antennas by up to four
-layers) into the triangular problem that the search and the rotation need. We
-fold each layer's power normalisation into its channel column, build the Gram
-matrix of the regularized channel ``[H'; σI]``, and take its LDL
+The QR unit turns the channel of one group (NR = 4 or 8 receive antennas by up
+to four layers) into the triangular problem that the search and the rotation
+need. We fold each layer's power normalisation into its channel column, build
+the Gram matrix of the regularized channel ``[H'; σI]``, and take its LDL
 decomposition with sorting, ``G(perm) = Uᴴ D U``. The results are the level
 order ``perm``, the row-scaled triangle ``R̄ = U``, the level weights
 ``w_k = r_kk² / σ²`` and the filter ``F = D⁻¹ U⁻ᴴ Pᵀ H'ᴴ`` that the rotation
@@ -24,6 +24,7 @@ Inputs and outputs
 =============== ============================== ====================================================
 Value           Format                         Source or destination
 =============== ============================== ====================================================
+NR              4 or 8                         8 when ``group.nr8`` is set, 4 otherwise
 h[r][l]         complex, signed 16-bit         ``group.h``, antenna r, original layer l
 σ²              unsigned 32-bit                ``group.sigma2``, squared input LSBs
 NT, NS          3 bits each                    ``jp_cfg[group.slot].nt``, ``.ns``
@@ -31,7 +32,7 @@ mod[l]          ``mod_e``                      ``jp_cfg[group.slot].mod[l]``
 order_modified  1 bit                          ``jp_cfg[group.slot].order_modified``
 ILL             unsigned Q8.8                  ILL_COND register
 perm[k]         2 bits                         original layer at level k, level 0 is the leaf
-filt[k][r]      complex, signed 16-bit         F, mantissa of row k
+filt[k][r]      complex, signed 16-bit         F, mantissa of row k, antenna r
 filt_exp[k]     6 bits                         s_k, right shift of row k in the rotation
 rbar[i]         complex, signed Q5.10          R̄_kj, k < j, i = ``rbar_index(k, j)``
 weight[k]       unsigned Q9.7                  w_k
@@ -39,9 +40,12 @@ factor[k]       unsigned Q5.11                 f_k, the level factor of the chil
 erase           6 bits                         input bits, plus ERASE_ILL_COND and ERASE_NUMERIC
 =============== ============================== ====================================================
 
-``slot``, ``last``, ``symbol``, ``prb`` and ``sub`` are copied from the group.
-Below, n = NT (1 to 4, as the field check guarantees), and only layers l < n
-and levels k < n are "in use". Entries of ``h`` for layers l ≥ n are ignored.
+``slot``, ``last``, ``nr8``, ``symbol``, ``prb`` and ``sub`` are copied from
+the group. Below, n = NT (1 to 4, as the field check guarantees), and only
+layers l < n and levels k < n are "in use". Every antenna index r runs from 0
+to NR - 1. Entries of ``h`` for layers l ≥ n or antennas r ≥ NR are ignored,
+and ``filt[k][r]`` is 0 for r ≥ NR. At NR = 4 every step is the one of the
+four-antenna unit, so a group at NR = 4 gives the same results bit for bit.
 
 Notation
 --------
@@ -96,17 +100,22 @@ Scaled channel
 1. Block shift. For a 16-bit component x let ``nb(x) = 15 - bitlen(x)`` when
    x ≥ 0 and ``15 - bitlen(-x - 1)`` when x < 0 (the redundant sign bits).
    b is the minimum of nb over the real and imaginary parts of every h[r][l]
-   with l < n, so 0 ≤ b ≤ 15 (b = 15 for an all-zero channel).
+   with r < NR and l < n, so 0 ≤ b ≤ 15 (b = 15 for an all-zero channel).
 2. Grid shift. ``k0 = min(e_l)`` over l < n, and ``c = b + k0``.
-3. Scaled channel. For l < n, ``h'[r][l] = rnd((h[r][l] << b) · ā_l, 16 + e_l - k0)``
-   per component. Every component fits in 16 signed bits, and h' is the
-   channel in grid units times 2^c: ``h' ≈ h · α_l · 2^c``.
+3. Scaled channel. For r < NR and l < n,
+   ``h'[r][l] = rnd((h[r][l] << b) · ā_l, 16 + e_l - k0)`` per component.
+   Every component fits in 16 signed bits (its magnitude is at most 23170),
+   and h' is the channel in grid units times 2^c: ``h' ≈ h · α_l · 2^c``.
 
 Regularized Gram matrix
 -----------------------
 
-4. Gram. For l ≤ m < n, ``A[l][m] = Σ_r conj(h'[r][l]) · h'[r][m]`` exactly.
-   The diagonal is real and below 2^33.
+4. Gram. For l ≤ m < n, ``A[l][m] = Σ_{r<NR} conj(h'[r][l]) · h'[r][m]``
+   exactly. Each antenna adds less than 2^30 to the real diagonal, so the
+   diagonal is below 2^32 at NR = 4 and below 2^33 at NR = 8, and every
+   off-diagonal component is below 2^32 and 2^33 in magnitude. The sum of eight
+   rows takes one bit more than the sum of four, and the rules below do not
+   change with NR because they are relative to the largest diagonal.
 5. Noise. For l < n, ``v[l] = (σ² · β_l) << (2c - 2e_l - 16)`` (a right shift,
    so a floor, when the amount is negative). This is σ² α_l² in the units of A,
    below 2^63.
@@ -183,23 +192,24 @@ Filter
 The filter rows come from forward substitution through the quantized triangle,
 in units of h'.
 
-15. Forward substitution. For k < n and every antenna r, per component,
+15. Forward substitution. For k < n and every antenna r < NR, per component,
 
     ``E[k][r] = sat(conj(h'[r][perm[k]]) - rnd(Σ_{j<k} conj(R̄_jk) · E[j][r], 10), 18)``
 
     where R̄_jk is the Q5.10 value of step 12 and the sum is exact. A
     saturated E sets ERASE_NUMERIC.
-16. Scale. ``P[k][r] = E[k][r] · q_k`` per component (at most 34 bits signed).
+16. Scale. ``P[k][r] = E[k][r] · q_k`` for r < NR, per component (at most 34
+    bits signed).
 17. Row exponent. ``M_k`` is the largest magnitude among the real and imaginary
-    parts of P[k][0..3]. The row shift is
+    parts of P[k][0..NR-1]. The row shift is
     ``s_k = min(max(Lg + e_k - c - 9 - (bitlen(M_k) - 14), 0), 63)``
     and ``t_k = Lg + e_k - c - 9 - s_k``.
-18. Mantissas. ``filt[k][r] = sat(rnd(P[k][r], t_k), 16)`` per component and
-    ``filt_exp[k] = s_k``. Without the clamp at 0 every mantissa is at most
-    2^14 in magnitude. When s_k was clamped at 0 a mantissa can saturate,
-    which sets ERASE_NUMERIC. For k ≥ n, filt and filt_exp are 0.
+18. Mantissas. ``filt[k][r] = sat(rnd(P[k][r], t_k), 16)`` for r < NR, per
+    component, and ``filt_exp[k] = s_k``. Without the clamp at 0 every
+    mantissa is at most 2^14 in magnitude. When s_k was clamped at 0 a mantissa
+    can saturate, which sets ERASE_NUMERIC. For k ≥ n, filt and filt_exp are 0.
 
-With these, the rotation's ``ȳ_k = sat16(rnd(Σ_r F_kr · y_r, s_k))`` is
+With these, the rotation's ``ȳ_k = sat16(rnd(Σ_{r<NR} F_kr · y_r, s_k))`` is
 Q1ᴴy/r_kk in Q5.10 grid units, because the product F · 2^(-s_k) stands for
 E · 2^(-c) / (d_k · 2^(Lg - 30 - 2c)).
 
@@ -412,8 +422,8 @@ second-order terms.
 Example
 -------
 
-One QPSK layer (n = 1) with h[0][0] = 1000 + 0j, the other antennas 0, and
-σ² = 1000. The block shift is b = 5 (1000 · 32 = 32000 fits), k0 = 0 and
+One QPSK layer (n = 1) at NR = 4 with h[0][0] = 1000 + 0j, the other antennas
+0, and σ² = 1000. The block shift is b = 5 (1000 · 32 = 32000 fits), k0 = 0 and
 c = 5, so h'[0][0] = rnd(32000 · 46341, 16) = 22627. Then A[0][0] = 22627² =
 511981129 and v[0] = (1000 · 32768) >> 6 = 512000. Their sum 512493129 has
 Lg = 29, so z = 1, g[0][0] = 1024986258 and v̂[0] = 1024000. With ILL = 16

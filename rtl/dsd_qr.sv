@@ -1,8 +1,8 @@
-// QR unit: regularized sorted LDL decomposition of one channel group every 16 cycles.
-// Ten frame stages of 16 cycles each run in lockstep, and a group moves to the next
-// stage at every frame boundary: scaling, Gram matrix, then a reciprocal frame and an
-// update frame per level. A frame boundary waits while the output register is full,
-// and the cycles of a held frame repeat no work.
+// QR unit: regularized sorted LDL decomposition of one channel group every 16 cycles,
+// at four or eight receive antennas. Ten frame stages of 16 cycles each run in lockstep,
+// and a group moves to the next stage at every frame boundary: scaling, Gram matrix, then
+// a reciprocal frame and an update frame per level. A frame boundary waits while the
+// output register is full, and the cycles of a held frame repeat no work.
 module dsd_qr
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -72,6 +72,7 @@ module dsd_qr
     entry_state = '0;
     entry_state.slot = inbuf_qr_group.slot;
     entry_state.last = inbuf_qr_group.last;
+    entry_state.nr8 = inbuf_qr_group.nr8;
     entry_state.symbol = inbuf_qr_group.symbol;
     entry_state.prb = inbuf_qr_group.prb;
     entry_state.sub = inbuf_qr_group.sub;
@@ -92,6 +93,11 @@ module dsd_qr
     entry_state.ill = regs_qr_ill_cond;
     entry_state.sigma2 = inbuf_qr_group.sigma2;
     entry_state.h = inbuf_qr_group.h;
+
+    // Rows beyond NR are cleared here, so that every frame can work on all eight rows
+    if (!inbuf_qr_group.nr8) begin
+      for (int r = RX_PER_BEAT; r < MAX_RX; r++) entry_state.h[r] = '0;
+    end
     for (int a = 0; a < MAX_LAYERS; a++) entry_state.orig[a] = 2'(a);
   end
 
@@ -176,6 +182,7 @@ module dsd_qr
     record = '0;
     record.slot = st.slot;
     record.last = st.last;
+    record.nr8 = st.nr8;
     record.symbol = st.symbol;
     record.prb = st.prb;
     record.sub = st.sub;

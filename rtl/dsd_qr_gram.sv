@@ -1,8 +1,9 @@
-// Second frame of the QR unit. Sixteen multipliers accumulate the Gram matrix of h'
-// over cycles 0 to 9, two cycles per antenna. The noise terms are then added to the
-// diagonal, the whole matrix is normalised so that its largest diagonal has 30 bits,
-// and the first pivot, chosen in cycle 14, is moved to position 0 on the way out. The
-// noise reciprocal runs beside it.
+// Second frame of the QR unit. Two lanes of sixteen multipliers accumulate the Gram
+// matrix of h' over cycles 0 to 9, two cycles per antenna, lane 0 over antennas 0 to 3
+// and lane 1 over antennas 4 to 7. The lanes' sums and the noise terms are then added
+// on the diagonal, the whole matrix is normalised so that its largest diagonal has 30
+// bits, and the first pivot, chosen in cycle 14, is moved to position 0 on the way out.
+// The noise reciprocal runs beside it.
 module dsd_qr_gram
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -30,35 +31,37 @@ module dsd_qr_gram
     logic subtract;
   } operands_t;
 
-  logic                       valid_q;
-  qr_state_t                  st_q;
+  logic                                     valid_q;
+  qr_state_t                                st_q;
 
-  operands_t [COMPONENTS-1:0] operands;
+  operands_t [RX_LANES-1:0][COMPONENTS-1:0] operands;
   typedef logic signed [31:0] product_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
-  operands_t [COMPONENTS-1:0]       operands_p0;
-  logic                             half_p0;
-  logic      [           1:0]       antenna_p0;
-  logic                             accumulate_p0;
+  operands_t [  RX_LANES-1:0][COMPONENTS-1:0] operands_p0;
+  logic                                       half_p0;
+  logic      [           1:0]                 antenna_p0;
+  logic                                       accumulate_p0;
 
-  product_t  [COMPONENTS-1:0]       first_p1;
-  product_t  [COMPONENTS-1:0]       second_p1;
-  logic      [COMPONENTS-1:0]       subtract_p1;
-  logic                             half_p1;
-  logic      [           1:0]       antenna_p1;
-  logic                             accumulate_p1;
+  product_t  [  RX_LANES-1:0][COMPONENTS-1:0] first_p1;
+  product_t  [  RX_LANES-1:0][COMPONENTS-1:0] second_p1;
+  logic      [COMPONENTS-1:0]                 subtract_p1;
+  logic                                       half_p1;
+  logic      [           1:0]                 antenna_p1;
+  logic                                       accumulate_p1;
 
-  acc_t      [MAX_LAYERS-1:0]       diag_acc_q;
-  acc_t      [ NUM_PAIRS-1:0]       off_re_acc_q;
-  acc_t      [ NUM_PAIRS-1:0]       off_im_acc_q;
-  logic      [MAX_LAYERS-1:0][63:0] diag_sum_q;
-  logic      [MAX_LAYERS-1:0][32:0] diag_low_q;
+  acc_t      [  RX_LANES-1:0][MAX_LAYERS-1:0] diag_acc_q;
+  acc_t      [  RX_LANES-1:0][ NUM_PAIRS-1:0] off_re_acc_q;
+  acc_t      [  RX_LANES-1:0][ NUM_PAIRS-1:0] off_im_acc_q;
+  logic      [ NUM_PAIRS-1:0][       ACC_W:0] off_re_sum_q;
+  logic      [ NUM_PAIRS-1:0][       ACC_W:0] off_im_sum_q;
+  logic      [MAX_LAYERS-1:0][          63:0] diag_sum_q;
+  logic      [MAX_LAYERS-1:0][          33:0] diag_low_q;
 
-  logic      [           1:0]       antenna;
-  logic                             half;
-  logic      [          63:0]       diag_or;
-  logic      [          15:0]       noise_rho;
+  logic      [           1:0]                 antenna;
+  logic                                       half;
+  logic      [          63:0]                 diag_or;
+  logic      [          15:0]                 noise_rho;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,7 +73,7 @@ module dsd_qr_gram
     end
   end
 
-  // Operands of the eight components of one half antenna
+  // Operands of the eight components of one half antenna in each lane
   assign antenna = cycle[2:1];
   assign half = cycle[0];
 
@@ -95,24 +98,26 @@ module dsd_qr_gram
   endfunction
 
   always_comb begin
-    for (int u = 0; u < COMPONENTS; u++) operands[u] = '0;
-    if (!half) begin
-      for (int l = 0; l < MAX_LAYERS; l++) begin
-        operands[l] = real_part(st_q.hp[antenna][l], st_q.hp[antenna][l]);
+    for (int b = 0; b < RX_LANES; b++) begin
+      cplx16_t [MAX_LAYERS-1:0] row;
+      row = st_q.hp[{1'(b), antenna}];
+      for (int u = 0; u < COMPONENTS; u++) operands[b][u] = '0;
+      if (!half) begin
+        for (int l = 0; l < MAX_LAYERS; l++) operands[b][l] = real_part(row[l], row[l]);
+        operands[b][4] = real_part(row[0], row[1]);
+        operands[b][5] = imag_part(row[0], row[1]);
+        operands[b][6] = real_part(row[0], row[2]);
+        operands[b][7] = imag_part(row[0], row[2]);
+      end else begin
+        operands[b][0] = real_part(row[0], row[3]);
+        operands[b][1] = imag_part(row[0], row[3]);
+        operands[b][2] = real_part(row[1], row[2]);
+        operands[b][3] = imag_part(row[1], row[2]);
+        operands[b][4] = real_part(row[1], row[3]);
+        operands[b][5] = imag_part(row[1], row[3]);
+        operands[b][6] = real_part(row[2], row[3]);
+        operands[b][7] = imag_part(row[2], row[3]);
       end
-      operands[4] = real_part(st_q.hp[antenna][0], st_q.hp[antenna][1]);
-      operands[5] = imag_part(st_q.hp[antenna][0], st_q.hp[antenna][1]);
-      operands[6] = real_part(st_q.hp[antenna][0], st_q.hp[antenna][2]);
-      operands[7] = imag_part(st_q.hp[antenna][0], st_q.hp[antenna][2]);
-    end else begin
-      operands[0] = real_part(st_q.hp[antenna][0], st_q.hp[antenna][3]);
-      operands[1] = imag_part(st_q.hp[antenna][0], st_q.hp[antenna][3]);
-      operands[2] = real_part(st_q.hp[antenna][1], st_q.hp[antenna][2]);
-      operands[3] = imag_part(st_q.hp[antenna][1], st_q.hp[antenna][2]);
-      operands[4] = real_part(st_q.hp[antenna][1], st_q.hp[antenna][3]);
-      operands[5] = imag_part(st_q.hp[antenna][1], st_q.hp[antenna][3]);
-      operands[6] = real_part(st_q.hp[antenna][2], st_q.hp[antenna][3]);
-      operands[7] = imag_part(st_q.hp[antenna][2], st_q.hp[antenna][3]);
     end
   end
 
@@ -126,47 +131,49 @@ module dsd_qr_gram
       accumulate_p1 <= accumulate_p0;
       half_p1 <= half_p0;
       antenna_p1 <= antenna_p0;
-      for (int u = 0; u < COMPONENTS; u++) begin
-        first_p1[u] <= operands_p0[u].x1 * operands_p0[u].y1;
-        second_p1[u] <= operands_p0[u].x2 * operands_p0[u].y2;
-        subtract_p1[u] <= operands_p0[u].subtract;
+      for (int b = 0; b < RX_LANES; b++) begin
+        for (int u = 0; u < COMPONENTS; u++) begin
+          first_p1[b][u]  <= operands_p0[b][u].x1 * operands_p0[b][u].y1;
+          second_p1[b][u] <= operands_p0[b][u].x2 * operands_p0[b][u].y2;
+        end
       end
+      for (int u = 0; u < COMPONENTS; u++) subtract_p1[u] <= operands_p0[0][u].subtract;
     end
   end
 
-  // Accumulation, normalisation
+  // Accumulation, each lane on its own sums
   always_ff @(posedge clk) begin
-    if (step_en) begin
-      if (accumulate_p1) begin
+    if (step_en && accumulate_p1) begin
+      for (int b = 0; b < RX_LANES; b++) begin
         for (int u = 0; u < COMPONENTS; u++) begin
           logic signed [ACC_W-1:0] term;
           logic signed [ACC_W-1:0] base;
-          if (subtract_p1[u]) term = ACC_W'(first_p1[u]) - ACC_W'(second_p1[u]);
-          else term = ACC_W'(first_p1[u]) + ACC_W'(second_p1[u]);
+          if (subtract_p1[u]) term = ACC_W'(first_p1[b][u]) - ACC_W'(second_p1[b][u]);
+          else term = ACC_W'(first_p1[b][u]) + ACC_W'(second_p1[b][u]);
           if (!half_p1) begin
             if (u < 4) begin
-              base = (antenna_p1 == 2'd0) ? '0 : diag_acc_q[u];
-              diag_acc_q[u] <= base + term;
+              base = (antenna_p1 == 2'd0) ? '0 : diag_acc_q[b][u];
+              diag_acc_q[b][u] <= base + term;
             end else begin
               int pair;
               pair = (u < 6) ? 0 : 1;
               if (u % 2 == 0) begin
-                base = (antenna_p1 == 2'd0) ? '0 : off_re_acc_q[pair];
-                off_re_acc_q[pair] <= base + term;
+                base = (antenna_p1 == 2'd0) ? '0 : off_re_acc_q[b][pair];
+                off_re_acc_q[b][pair] <= base + term;
               end else begin
-                base = (antenna_p1 == 2'd0) ? '0 : off_im_acc_q[pair];
-                off_im_acc_q[pair] <= base + term;
+                base = (antenna_p1 == 2'd0) ? '0 : off_im_acc_q[b][pair];
+                off_im_acc_q[b][pair] <= base + term;
               end
             end
           end else begin
             int pair;
             pair = 2 + u / 2;
             if (u % 2 == 0) begin
-              base = (antenna_p1 == 2'd0) ? '0 : off_re_acc_q[pair];
-              off_re_acc_q[pair] <= base + term;
+              base = (antenna_p1 == 2'd0) ? '0 : off_re_acc_q[b][pair];
+              off_re_acc_q[b][pair] <= base + term;
             end else begin
-              base = (antenna_p1 == 2'd0) ? '0 : off_im_acc_q[pair];
-              off_im_acc_q[pair] <= base + term;
+              base = (antenna_p1 == 2'd0) ? '0 : off_im_acc_q[b][pair];
+              off_im_acc_q[b][pair] <= base + term;
             end
           end
         end
@@ -196,18 +203,26 @@ module dsd_qr_gram
     if (advance) begin
       st_q <= in_state;
     end else if (step_en) begin
-      // Diagonal plus noise over two cycles, low half first
+      // Diagonal of both lanes plus noise over two cycles, low half first. The low sum of
+      // three terms can carry two into the high half.
       if (cycle == 4'd10) begin
         for (int l = 0; l < MAX_LAYERS; l++) begin
-          diag_low_q[l] <= 33'(diag_acc_q[l][31:0]) + 33'(st_q.noise[l][31:0]);
+          diag_low_q[l] <= 34'(diag_acc_q[0][l][31:0]) + 34'(diag_acc_q[1][l][31:0]) +
+              34'(st_q.noise[l][31:0]);
+        end
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          off_re_sum_q[p] <= (ACC_W + 1)'(off_re_acc_q[0][p]) + (ACC_W + 1)'(off_re_acc_q[1][p]);
+          off_im_sum_q[p] <= (ACC_W + 1)'(off_im_acc_q[0][p]) + (ACC_W + 1)'(off_im_acc_q[1][p]);
         end
       end
 
       if (cycle == 4'd11) begin
         for (int l = 0; l < MAX_LAYERS; l++) begin
           diag_sum_q[l][63:32] <= 32'($signed(
-              diag_acc_q[l][ACC_W-1:32]
-          )) + 32'(st_q.noise[l][NOISE_W-1:32]) + 32'(diag_low_q[l][32]);
+              diag_acc_q[0][l][ACC_W-1:32]
+          )) + 32'($signed(
+              diag_acc_q[1][l][ACC_W-1:32]
+          )) + 32'(st_q.noise[l][NOISE_W-1:32]) + 32'(diag_low_q[l][33:32]);
           diag_sum_q[l][31:0] <= diag_low_q[l][31:0];
         end
       end
@@ -224,8 +239,8 @@ module dsd_qr_gram
           st_q.vhat[l]   <= VHAT_W'(shift_signed(64'(st_q.noise[l]), amount));
         end
         for (int p = 0; p < NUM_PAIRS; p++) begin
-          st_q.g_off[p].re <= GRAM_W'(shift_signed(64'(off_re_acc_q[p]), amount));
-          st_q.g_off[p].im <= GRAM_W'(shift_signed(64'(off_im_acc_q[p]), amount));
+          st_q.g_off[p].re <= GRAM_W'(shift_signed(64'($signed(off_re_sum_q[p])), amount));
+          st_q.g_off[p].im <= GRAM_W'(shift_signed(64'($signed(off_im_sum_q[p])), amount));
         end
       end
 

@@ -16,6 +16,10 @@ package dsd_qr_pkg;
   localparam int LG_W = 6;
   localparam int NUM_PAIRS = 6;
 
+  // Antenna lanes of the Gram, scale and filter arithmetic: lane b takes antennas 4b to 4b+3,
+  // so a group at NR = 4 leaves lane 1 on zero rows
+  localparam int RX_LANES = MAX_RX / RX_PER_BEAT;
+
   // Column normalisation per modulation e = 0 to 3: round(2^(16+e) alpha) and
   // round(2^(16+2e) alpha^2), with alpha = 1/sqrt(2), 1/sqrt(10), 1/sqrt(42), 1/sqrt(170)
   localparam logic [15:0] ALPHA_MANT[4] = '{16'd46341, 16'd41449, 16'd40450, 16'd40211};
@@ -42,6 +46,7 @@ package dsd_qr_pkg;
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
     logic last;
+    logic nr8;
     logic [SYM_W-1:0] symbol;
     logic [PRB_W-1:0] prb;
     logic [SUB_W-1:0] sub;
@@ -54,13 +59,13 @@ package dsd_qr_pkg;
     mod_e [MAX_LAYERS-1:0] mod;
     logic [ILL_COND_W-1:0] ill;
     logic [SIGMA2_W-1:0] sigma2;
-    cplx16_t [NUM_RX-1:0][MAX_LAYERS-1:0] h;
+    cplx16_t [MAX_RX-1:0][MAX_LAYERS-1:0] h;
     logic [4:0] grid_shift;
     logic [15:0] noise_mant;
     logic signed [EXP_W-1:0] noise_exp;
     logic [15:0] noise_rho;
     logic [15:0] noise_recip;
-    cplx16_t [NUM_RX-1:0][MAX_LAYERS-1:0] hp;
+    cplx16_t [MAX_RX-1:0][MAX_LAYERS-1:0] hp;
     logic [MAX_LAYERS-1:0][NOISE_W-1:0] noise;
     logic [LG_W-1:0] gram_len;
     gram_t [MAX_LAYERS-1:0] g_diag;
@@ -70,7 +75,7 @@ package dsd_qr_pkg;
     logic [MAX_LAYERS-1:0][1:0] perm;
     ucplx_t [MAX_LAYERS-2:0][MAX_LAYERS-1:0] ubar;
     cplx16_t [NUM_RBAR-1:0] rbar;
-    ecplx_t [MAX_LAYERS-1:0][NUM_RX-1:0] subst;
+    ecplx_t [MAX_LAYERS-1:0][MAX_RX-1:0] subst;
     logic [GRAM_W-2:0] pivot_d;
     logic [15:0] pivot_mant;
     logic signed [EXP_W-1:0] pivot_exp;
@@ -78,7 +83,7 @@ package dsd_qr_pkg;
     logic delta_positive;
     logic signed [EXP_W-1:0] delta_exp;
     logic [15:0] delta_rho;
-    cplx16_t [MAX_LAYERS-1:0][NUM_RX-1:0] filt;
+    cplx16_t [MAX_LAYERS-1:0][MAX_RX-1:0] filt;
     logic [MAX_LAYERS-1:0][FILT_EXP_W-1:0] filt_exp;
     logic [MAX_LAYERS-1:0][WEIGHT_W-1:0] weight;
     logic [MAX_LAYERS-1:0][FACTOR_W-1:0] factor;

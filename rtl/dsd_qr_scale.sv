@@ -1,6 +1,6 @@
 // First frame of the QR unit. It finds the group's block shift and grid shift, scales
-// every channel entry by its layer's normalisation into the 16-bit channel h' (four
-// split multipliers over cycles 2 to 9), and forms the noise terms sigma^2 alpha^2 in
+// every channel entry by its layer's normalisation into the 16-bit channel h' (eight
+// split multipliers over cycles 2 to 9, one antenna row per cycle), and forms the noise terms sigma^2 alpha^2 in
 // the units of the Gram matrix (one split multiplier over cycles 2 to 5).
 module dsd_qr_scale
   import dsd_pkg::*;
@@ -18,23 +18,24 @@ module dsd_qr_scale
     output qr_state_t               out_state
 );
 
-  localparam int SCALE_MULTS = 4;
+  localparam int SCALE_MULTS = 2 * MAX_LAYERS;
+  localparam int ITEM_W = 6;
 
-  logic                             valid_q;
-  qr_state_t                        st_q;
-  logic      [            3:0]      block_shift_q;
-  logic      [            1:0]      min_exp_q;
+  logic                                    valid_q;
+  qr_state_t                               st_q;
+  logic      [            3:0]             block_shift_q;
+  logic      [            1:0]             min_exp_q;
 
-  logic      [           14:0]      magnitude_or;
-  logic      [            3:0]      block_shift;
-  logic      [            1:0]      min_exp;
-  logic      [            5:0]      noise_len;
+  logic      [           14:0]             magnitude_or;
+  logic      [            3:0]             block_shift;
+  logic      [            1:0]             min_exp;
+  logic      [            5:0]             noise_len;
 
-  logic                             scale_issue;
-  logic      [SCALE_MULTS-1:0][4:0] scale_item;
-  logic      [SCALE_MULTS-1:0][4:0] scale_item_p1;
-  logic      [SCALE_MULTS-1:0][4:0] scale_item_p2;
-  logic      [SCALE_MULTS-1:0][4:0] scale_item_p3;
+  logic                                    scale_issue;
+  logic      [SCALE_MULTS-1:0][ITEM_W-1:0] scale_item;
+  logic      [SCALE_MULTS-1:0][ITEM_W-1:0] scale_item_p1;
+  logic      [SCALE_MULTS-1:0][ITEM_W-1:0] scale_item_p2;
+  logic      [SCALE_MULTS-1:0][ITEM_W-1:0] scale_item_p3;
   typedef logic signed [33:0] scale_prod_t;
   typedef logic signed [24:0] scale_part_t;
   logic signed [SCALE_MULTS-1:0][15:0] scale_entry_p1;
@@ -79,7 +80,7 @@ module dsd_qr_scale
     min_exp = 2'd3;
     for (int l = 0; l < MAX_LAYERS; l++) begin
       if (3'(l) < st_q.nt) begin
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < MAX_RX; r++) begin
           magnitude_or |= st_q.h[r][l].re[14:0] ^ {15{st_q.h[r][l].re[15]}};
           magnitude_or |= st_q.h[r][l].im[14:0] ^ {15{st_q.h[r][l].im[15]}};
         end
@@ -90,13 +91,13 @@ module dsd_qr_scale
     noise_len   = 6'(bit_length64(64'(st_q.sigma2)));
   end
 
-  // Scaling products, four per cycle, operands picked over cycles 1 to 8. Each product is
+  // Scaling products, eight per cycle, operands picked over cycles 1 to 8. Each product is
   // taken in two halves of the mantissa, which are summed a cycle later with the rounding
   // term, and the shift follows in the cycle after that.
   assign scale_issue = (cycle >= 4'd1) && (cycle <= 4'd8);
   always_comb begin
     for (int u = 0; u < SCALE_MULTS; u++) begin
-      scale_item[u] = 5'((int'(cycle) - 1) * SCALE_MULTS + u);
+      scale_item[u] = ITEM_W'((int'(cycle) - 1) * SCALE_MULTS + u);
     end
   end
 
@@ -104,11 +105,11 @@ module dsd_qr_scale
     if (step_en) begin
       scale_valid_p1 <= scale_issue;
       for (int u = 0; u < SCALE_MULTS; u++) begin
-        logic [1:0] r;
+        logic [2:0] r;
         logic [1:0] l;
         logic signed [15:0] x;
         int amount;
-        r = scale_item[u][4:3];
+        r = scale_item[u][5:3];
         l = scale_item[u][2:1];
         x = scale_item[u][0] ? st_q.h[r][l].im : st_q.h[r][l].re;
         amount = 16 + int'(st_q.mod[l]) - int'(min_exp_q) - int'(block_shift_q);
@@ -175,10 +176,10 @@ module dsd_qr_scale
 
       if (scale_valid_p3) begin
         for (int u = 0; u < SCALE_MULTS; u++) begin
-          logic [1:0] r;
+          logic [2:0] r;
           logic [1:0] l;
           logic signed [HP_W-1:0] value;
-          r = scale_item_p3[u][4:3];
+          r = scale_item_p3[u][5:3];
           l = scale_item_p3[u][2:1];
           value = HP_W'(scale_round_p3[u] >>> scale_amount_p3[u]);
           if (scale_item_p3[u][0]) st_q.hp[r][l].im <= value;

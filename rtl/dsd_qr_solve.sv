@@ -3,8 +3,9 @@
 // A second one, for the level factor, works on the pivot minus its noise term, which is
 // subtracted in cycle 0 and normalised as the recurrence loads in cycle 1. Meanwhile the
 // level's column of R-bar is rounded, and the level's filter row before scaling is found
-// by forward substitution through the rows above it. A saturation of that row is held
-// as a level flag, because only the update frame knows whether the level is dropped.
+// by forward substitution through the rows above it, in two lanes of four antennas.
+// A saturation of that row is held as a level flag, because only the update frame
+// knows whether the level is dropped.
 module dsd_qr_solve
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -23,56 +24,57 @@ module dsd_qr_solve
     output qr_state_t               out_state
 );
 
-  localparam int ITEMS = NUM_RX * LEVEL;
+  localparam int ITEMS = RX_PER_BEAT * LEVEL;
   localparam int ITEM_W = 4;
 
   typedef logic signed [18:0] part_product_t;
+  typedef logic signed [36:0] subst_sum_t;
 
-  logic                                valid_q;
-  qr_state_t                           st_q;
-  logic                                in_use;
-  logic          [           1:0]      column;
+  logic                                     valid_q;
+  qr_state_t                                st_q;
+  logic                                     in_use;
+  logic          [           1:0]           column;
 
-  logic          [    GRAM_W-2:0]      pivot_d;
-  logic          [           5:0]      pivot_len;
-  logic          [          15:0]      rho;
+  logic          [    GRAM_W-2:0]           pivot_d;
+  logic          [           5:0]           pivot_len;
+  logic          [          15:0]           rho;
 
-  logic signed   [      GRAM_W:0]      delta_q;
-  logic          [    GRAM_W-2:0]      delta_d;
-  logic          [           5:0]      delta_len;
-  logic          [          15:0]      delta_mant;
-  logic          [          15:0]      delta_rho;
+  logic signed   [      GRAM_W:0]           delta_q;
+  logic          [    GRAM_W-2:0]           delta_d;
+  logic          [           5:0]           delta_len;
+  logic          [          15:0]           delta_mant;
+  logic          [          15:0]           delta_rho;
 
-  logic          [   CYCLE_W-1:0]      cycle_next;
-  logic                                item_issue_next;
-  logic          [    ITEM_W-1:0]      item_next;
-  logic          [           1:0]      item_antenna_next;
-  logic          [           1:0]      item_row_next;
-  logic                                item_issue;
-  logic          [           1:0]      item_antenna;
-  logic          [           1:0]      item_row;
-  cplx16_t       [MAX_LAYERS-1:0]      column_rbar;
-  logic          [MAX_LAYERS-1:0]      column_clip;
-  cplx16_t                             coef;
-  ecplx_t                              operand;
-  cplx16_t                             coef_next;
-  ecplx_t                              operand_next;
+  logic          [   CYCLE_W-1:0]           cycle_next;
+  logic                                     item_issue_next;
+  logic          [    ITEM_W-1:0]           item_next;
+  logic          [           1:0]           item_antenna_next;
+  logic          [           1:0]           item_row_next;
+  logic                                     item_issue;
+  logic          [           1:0]           item_antenna;
+  logic          [           1:0]           item_row;
+  cplx16_t       [MAX_LAYERS-1:0]           column_rbar;
+  logic          [MAX_LAYERS-1:0]           column_clip;
+  cplx16_t                                  coef;
+  ecplx_t        [  RX_LANES-1:0]           operand;
+  cplx16_t                                  coef_next;
+  ecplx_t        [  RX_LANES-1:0]           operand_next;
 
-  logic                                item_valid_p1;
-  logic          [           1:0]      item_antenna_p1;
-  logic          [           1:0]      item_row_p1;
-  part_product_t [           1:0][1:0] rr_p1;
-  part_product_t [           1:0][1:0] ii_p1;
-  part_product_t [           1:0][1:0] ri_p1;
-  part_product_t [           1:0][1:0] ir_p1;
+  logic                                     item_valid_p1;
+  logic          [           1:0]           item_antenna_p1;
+  logic          [           1:0]           item_row_p1;
+  part_product_t [  RX_LANES-1:0][1:0][1:0] rr_p1;
+  part_product_t [  RX_LANES-1:0][1:0][1:0] ii_p1;
+  part_product_t [  RX_LANES-1:0][1:0][1:0] ri_p1;
+  part_product_t [  RX_LANES-1:0][1:0][1:0] ir_p1;
 
-  logic                                item_valid_p2;
-  logic          [           1:0]      item_antenna_p2;
-  logic                                item_last_p2;
-  logic signed   [          36:0]      acc_re_p2;
-  logic signed   [          36:0]      acc_im_p2;
-  logic signed   [          36:0]      base_re_p2;
-  logic signed   [          36:0]      base_im_p2;
+  logic                                     item_valid_p2;
+  logic          [           1:0]           item_antenna_p2;
+  logic                                     item_last_p2;
+  subst_sum_t    [  RX_LANES-1:0]           acc_re_p2;
+  subst_sum_t    [  RX_LANES-1:0]           acc_im_p2;
+  subst_sum_t    [  RX_LANES-1:0]           base_re_p2;
+  subst_sum_t    [  RX_LANES-1:0]           base_im_p2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,10 +143,10 @@ module dsd_qr_solve
     end
   end
 
-  // Forward substitution products, one complex product per cycle from cycle 1, antenna-major.
-  // The item of the next cycle is decoded a cycle ahead, and its row of E and its
-  // coefficient are read then. The coefficient comes from the column above rather than
-  // from the R-bar register, which is written only in cycle 0.
+  // Forward substitution products, one complex product per lane and cycle from cycle 1,
+  // antenna-major. The item of the next cycle is decoded a cycle ahead, and its rows of E
+  // and its coefficient are read then. The coefficient comes from the column above rather
+  // than from the R-bar register, which is written only in cycle 0.
   assign cycle_next = cycle + 1'b1;
   assign item_issue_next = (ITEMS > 0) && (cycle_next >= 4'd1) && (int'(cycle_next) <= ITEMS);
   assign item_next = ITEM_W'(int'(cycle_next) - 1);
@@ -173,11 +175,13 @@ module dsd_qr_solve
 
   // The row is compared with each constant one, which keeps every read inside the arrays
   always_comb begin
-    operand_next = st_q.subst[0][item_antenna_next];
+    for (int b = 0; b < RX_LANES; b++) operand_next[b] = st_q.subst[0][{1'(b), item_antenna_next}];
     coef_next = column_rbar[0];
     for (int j = 1; j < MAX_LAYERS; j++) begin
       if (item_row_next == 2'(j)) begin
-        operand_next = st_q.subst[j][item_antenna_next];
+        for (int b = 0; b < RX_LANES; b++) begin
+          operand_next[b] = st_q.subst[j][{1'(b), item_antenna_next}];
+        end
         coef_next = column_rbar[j];
       end
     end
@@ -209,12 +213,14 @@ module dsd_qr_solve
       item_valid_p1 <= item_issue;
       item_antenna_p1 <= item_antenna;
       item_row_p1 <= item_row;
-      for (int c = 0; c < 2; c++) begin
-        for (int o = 0; o < 2; o++) begin
-          rr_p1[c][o] <= coef_part(coef.re, c) * operand_part(operand.re, o);
-          ii_p1[c][o] <= coef_part(coef.im, c) * operand_part(operand.im, o);
-          ri_p1[c][o] <= coef_part(coef.re, c) * operand_part(operand.im, o);
-          ir_p1[c][o] <= coef_part(coef.im, c) * operand_part(operand.re, o);
+      for (int b = 0; b < RX_LANES; b++) begin
+        for (int c = 0; c < 2; c++) begin
+          for (int o = 0; o < 2; o++) begin
+            rr_p1[b][c][o] <= coef_part(coef.re, c) * operand_part(operand[b].re, o);
+            ii_p1[b][c][o] <= coef_part(coef.im, c) * operand_part(operand[b].im, o);
+            ri_p1[b][c][o] <= coef_part(coef.re, c) * operand_part(operand[b].im, o);
+            ir_p1[b][c][o] <= coef_part(coef.im, c) * operand_part(operand[b].re, o);
+          end
         end
       end
     end
@@ -225,30 +231,32 @@ module dsd_qr_solve
   // sits in front of the carry chain.
   always_ff @(posedge clk) begin
     if (step_en) begin
-      logic signed [36:0] sum_re;
-      logic signed [36:0] sum_im;
-      sum_re = base_re_p2;
-      sum_im = base_im_p2;
-      for (int c = 0; c < 2; c++) begin
-        for (int o = 0; o < 2; o++) begin
-          int shift;
-          shift = 8 * c + 9 * o;
-          sum_re += (37'(rr_p1[c][o]) <<< shift) + (37'(ii_p1[c][o]) <<< shift);
-          sum_im += (37'(ri_p1[c][o]) <<< shift) - (37'(ir_p1[c][o]) <<< shift);
+      for (int b = 0; b < RX_LANES; b++) begin
+        subst_sum_t sum_re;
+        subst_sum_t sum_im;
+        sum_re = base_re_p2[b];
+        sum_im = base_im_p2[b];
+        for (int c = 0; c < 2; c++) begin
+          for (int o = 0; o < 2; o++) begin
+            int shift;
+            shift = 8 * c + 9 * o;
+            sum_re += (37'(rr_p1[b][c][o]) <<< shift) + (37'(ii_p1[b][c][o]) <<< shift);
+            sum_im += (37'(ri_p1[b][c][o]) <<< shift) - (37'(ir_p1[b][c][o]) <<< shift);
+          end
+        end
+        acc_re_p2[b] <= sum_re;
+        acc_im_p2[b] <= sum_im;
+        if (!item_valid_p1 || int'(item_row_p1) == LEVEL - 1) begin
+          base_re_p2[b] <= '0;
+          base_im_p2[b] <= '0;
+        end else begin
+          base_re_p2[b] <= sum_re;
+          base_im_p2[b] <= sum_im;
         end
       end
       item_valid_p2 <= item_valid_p1;
       item_antenna_p2 <= item_antenna_p1;
       item_last_p2 <= (int'(item_row_p1) == LEVEL - 1);
-      acc_re_p2 <= sum_re;
-      acc_im_p2 <= sum_im;
-      if (!item_valid_p1 || int'(item_row_p1) == LEVEL - 1) begin
-        base_re_p2 <= '0;
-        base_im_p2 <= '0;
-      end else begin
-        base_re_p2 <= sum_re;
-        base_im_p2 <= sum_im;
-      end
     end
   end
 
@@ -272,7 +280,7 @@ module dsd_qr_solve
 
         if (LEVEL == 0) begin
           st_q.noise_recip <= 16'((32'(st_q.noise_rho) * 32'(st_q.noise_rho)) >> 15);
-          for (int r = 0; r < NUM_RX; r++) begin
+          for (int r = 0; r < MAX_RX; r++) begin
             st_q.subst[0][r].re <= SUBST_W'(st_q.hp[r][column].re);
             st_q.subst[0][r].im <= -SUBST_W'(st_q.hp[r][column].im);
           end
@@ -286,14 +294,18 @@ module dsd_qr_solve
 
       // E = conj(h') - rnd(acc, 10), folded into one add
       if (item_valid_p2 && item_last_p2) begin
-        logic signed [63:0] re_value;
-        logic signed [63:0] im_value;
-        re_value = ((64'(st_q.hp[item_antenna_p2][column].re) <<< 10) - 64'(acc_re_p2) + 511) >>> 10;
-        im_value = ((-64'(st_q.hp[item_antenna_p2][column].im) <<< 10) - 64'(acc_im_p2) + 511) >>> 10;
-        st_q.subst[LEVEL][item_antenna_p2].re <= SUBST_W'(saturate(re_value, SUBST_W));
-        st_q.subst[LEVEL][item_antenna_p2].im <= SUBST_W'(saturate(im_value, SUBST_W));
-        if (in_use && (saturates(re_value, SUBST_W) || saturates(im_value, SUBST_W))) begin
-          st_q.level_flag <= 1'b1;
+        for (int b = 0; b < RX_LANES; b++) begin
+          logic [2:0] r;
+          logic signed [63:0] re_value;
+          logic signed [63:0] im_value;
+          r = {1'(b), item_antenna_p2};
+          re_value = ((64'(st_q.hp[r][column].re) <<< 10) - 64'(acc_re_p2[b]) + 511) >>> 10;
+          im_value = ((-64'(st_q.hp[r][column].im) <<< 10) - 64'(acc_im_p2[b]) + 511) >>> 10;
+          st_q.subst[LEVEL][r].re <= SUBST_W'(saturate(re_value, SUBST_W));
+          st_q.subst[LEVEL][r].im <= SUBST_W'(saturate(im_value, SUBST_W));
+          if (in_use && (saturates(re_value, SUBST_W) || saturates(im_value, SUBST_W))) begin
+            st_q.level_flag <= 1'b1;
+          end
         end
       end
     end

@@ -1,9 +1,9 @@
 // Update frame of level LEVEL. The reciprocals of the pivot and of the pivot minus its
 // noise term are formed in cycle 0, then shared two-product units compute the pivot's
 // row of U, the ill-conditioning product, the level weight, the level factor and the
-// Schur complement of the remaining positions, in that order. Two more multipliers, each
-// split in two, scale the level's filter row. An interferer level that fails the
-// ill-conditioning test is dropped: its row of U is cleared, its Schur writes are held
+// Schur complement of the remaining positions, in that order. Four more multipliers, each
+// split in two, scale the level's filter row of eight antennas. An interferer level that
+// fails the ill-conditioning test is dropped: its row of U is cleared, its Schur writes are held
 // off and its saturations are ignored. The next level's pivot is chosen in cycle 14,
 // and on the way out position 0 is dropped and that pivot is moved to the front.
 module dsd_qr_update
@@ -35,7 +35,7 @@ module dsd_qr_update
   localparam int EARLY_START = 1 + ROW_CYCLES;
   localparam int EARLY_CYCLES = (EARLY_OPS + UNITS - 1) / UNITS;
   localparam int SCHUR_START = schur_start();
-  localparam int FILT_MULTS = 2;
+  localparam int FILT_MULTS = 2 * RX_LANES;
   localparam int UBAR_LEVEL = (LEVEL < MAX_LAYERS - 1) ? LEVEL : 0;
   localparam int ILL_DONE = EARLY_START + DOT_LATENCY;
   localparam int FILT_FLAG_CYCLE = 9;
@@ -125,15 +125,15 @@ module dsd_qr_update
 
   scaled_part_t [FILT_MULTS-1:0]                     scaled_high_q;
   scaled_part_t [FILT_MULTS-1:0]                     scaled_low_q;
-  logic         [FILT_MULTS-1:0][         2:0]       scaled_item_q;
-  scaled_t      [    NUM_RX-1:0][         1:0]       scaled_q;
+  logic         [FILT_MULTS-1:0][         3:0]       scaled_item_q;
+  scaled_t      [    MAX_RX-1:0][         1:0]       scaled_q;
   logic         [           5:0]                     scaled_len_q;
   logic         [           5:0]                     row_shift_q;
   logic         [           5:0]                     mant_shift_q;
   logic         [          34:0]                     magnitude_or;
-  logic         [    NUM_RX-1:0][         1:0]       mant_high_q;
-  logic         [    NUM_RX-1:0][         1:0]       mant_low_q;
-  logic         [    NUM_RX-1:0][         1:0][17:0] mant_halves_q;
+  logic         [    MAX_RX-1:0][         1:0]       mant_high_q;
+  logic         [    MAX_RX-1:0][         1:0]       mant_low_q;
+  logic         [    MAX_RX-1:0][         1:0][17:0] mant_halves_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -392,7 +392,7 @@ module dsd_qr_update
 
   always_comb begin
     magnitude_or = '0;
-    for (int r = 0; r < NUM_RX; r++) begin
+    for (int r = 0; r < MAX_RX; r++) begin
       for (int part = 0; part < 2; part++) begin
         if (scaled_q[r][part] < 0) magnitude_or |= 35'(-scaled_q[r][part]);
         else magnitude_or |= 35'(scaled_q[r][part]);
@@ -493,21 +493,21 @@ module dsd_qr_update
 
       // Filter row: scale by the reciprocal in two halves of it and sum them a cycle later,
       // find the row shift, round the mantissas
-      if (int'(cycle) >= 1 && int'(cycle) < 1 + NUM_RX * 2 / FILT_MULTS) begin
+      if (int'(cycle) >= 1 && int'(cycle) < 1 + MAX_RX * 2 / FILT_MULTS) begin
         for (int u = 0; u < FILT_MULTS; u++) begin
-          logic [2:0] item;
+          logic [3:0] item;
           logic signed [SUBST_W-1:0] x;
-          item = 3'((int'(cycle) - 1) * FILT_MULTS + u);
-          x = item[0] ? st_q.subst[LEVEL][item[2:1]].im : st_q.subst[LEVEL][item[2:1]].re;
+          item = 4'((int'(cycle) - 1) * FILT_MULTS + u);
+          x = item[0] ? st_q.subst[LEVEL][item[3:1]].im : st_q.subst[LEVEL][item[3:1]].re;
           scaled_item_q[u] <= item;
           scaled_high_q[u] <= x * $signed({1'b0, recip_q[15:8]});
           scaled_low_q[u]  <= x * $signed({1'b0, recip_q[7:0]});
         end
       end
 
-      if (int'(cycle) >= 2 && int'(cycle) < 2 + NUM_RX * 2 / FILT_MULTS) begin
+      if (int'(cycle) >= 2 && int'(cycle) < 2 + MAX_RX * 2 / FILT_MULTS) begin
         for (int u = 0; u < FILT_MULTS; u++) begin
-          scaled_q[scaled_item_q[u][2:1]][scaled_item_q[u][0]] <=
+          scaled_q[scaled_item_q[u][3:1]][scaled_item_q[u][0]] <=
               (scaled_t'(scaled_high_q[u]) <<< 8) + scaled_t'(scaled_low_q[u]);
         end
       end
@@ -536,7 +536,7 @@ module dsd_qr_update
       // Mantissas over two cycles: twice the shifted value and its clamp, then the round
       if (cycle == 4'd8) begin
         st_q.filt_exp[LEVEL] <= row_shift_q;
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < MAX_RX; r++) begin
           for (int part = 0; part < 2; part++) begin
             logic signed [55:0] halves;
             halves = (56'(scaled_q[r][part]) <<< 21) >>> mant_shift_q;
@@ -548,7 +548,7 @@ module dsd_qr_update
       end
 
       if (cycle == CYCLE_W'(FILT_FLAG_CYCLE)) begin
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < MAX_RX; r++) begin
           for (int part = 0; part < 2; part++) begin
             logic signed [15:0] mant;
             if (mant_high_q[r][part]) mant = 16'sh7FFF;

@@ -21,7 +21,7 @@ module dsd_qr_checker
   localparam int INTERVAL = 16;
   localparam int ORDER_DEPTH = 16;
   localparam int ORDER_W = $clog2(ORDER_DEPTH);
-  localparam int POSITION_W = SLOT_W + 1 + SYM_W + PRB_W + SUB_W;
+  localparam int POSITION_W = SLOT_W + 2 + SYM_W + PRB_W + SUB_W;
 
   logic                      accept;
   logic                      leave;
@@ -30,8 +30,8 @@ module dsd_qr_checker
   logic     [     ORDER_W:0] in_flight_q;
   logic     [   ORDER_W-1:0] head_q;
   logic     [   ORDER_W-1:0] tail_q;
-  logic     [POSITION_W-1:0] order_q          [ORDER_DEPTH];
-  logic                      bypass_q         [ORDER_DEPTH];
+  logic     [POSITION_W-1:0] order_q           [ORDER_DEPTH];
+  logic                      bypass_q          [ORDER_DEPTH];
   logic     [POSITION_W-1:0] leaving_position;
   logic                      order_error;
   logic                      bypass_error;
@@ -39,11 +39,18 @@ module dsd_qr_checker
   logic     [MAX_LAYERS-1:0] drop_misplaced;
   logic     [MAX_LAYERS-1:0] drop_not_cleared;
   logic     [           2:0] drop_count;
+  logic                      columns_beyond_nr;
+  logic                      last_accept_nr8_q;
 
   assign accept = inbuf_qr_valid && qr_inbuf_ready;
   assign leave = qr_rot_valid && rot_qr_ready;
   assign leaving_position = {
-    qr_rot_group.slot, qr_rot_group.last, qr_rot_group.symbol, qr_rot_group.prb, qr_rot_group.sub
+    qr_rot_group.slot,
+    qr_rot_group.last,
+    qr_rot_group.nr8,
+    qr_rot_group.symbol,
+    qr_rot_group.prb,
+    qr_rot_group.sub
   };
   assign order_error = leave && (in_flight_q == 0 || order_q[head_q] != leaving_position);
   assign bypass_error = leave && in_flight_q != 0 && bypass_q[head_q] &&
@@ -71,6 +78,16 @@ module dsd_qr_checker
         if (qr_rot_group.drop[k] && qr_rot_group.rbar[rbar_index(2'(k), 2'(j))] != '0) begin
           drop_not_cleared[k] = 1'b1;
         end
+      end
+    end
+  end
+
+  // Filter columns of antennas beyond NR
+  always_comb begin
+    columns_beyond_nr = 1'b0;
+    for (int k = 0; k < MAX_LAYERS; k++) begin
+      for (int r = RX_PER_BEAT; r < MAX_RX; r++) begin
+        if (!qr_rot_group.nr8 && qr_rot_group.filt[k][r] != '0) columns_beyond_nr = 1'b1;
       end
     end
   end
@@ -103,6 +120,7 @@ module dsd_qr_checker
         order_q[tail_q] <= {
           inbuf_qr_group.slot,
           inbuf_qr_group.last,
+          inbuf_qr_group.nr8,
           inbuf_qr_group.symbol,
           inbuf_qr_group.prb,
           inbuf_qr_group.sub
@@ -146,7 +164,7 @@ module dsd_qr_checker
       accept && accepted_once_q |-> since_accept_q >= 5'(INTERVAL))
   else $error("dsd_qr: group accepted %0d cycles after the previous one", $sampled(since_accept_q));
 
-  // Order and count
+  // Order and count, the antenna count included
   assert_order :
   assert property (@(posedge clk) disable iff (!rst_n) !order_error)
   else $error("dsd_qr: group left out of order or without entering");
@@ -183,25 +201,44 @@ module dsd_qr_checker
       qr_rot_valid |-> 3'(qr_health_dropped_levels) == drop_count)
   else $error("dsd_qr: dropped level count %0d", $sampled(qr_health_dropped_levels));
 
+  // A group at NR = 4 leaves with zero filter columns 4 to 7
+  assert_columns_beyond_nr_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) qr_rot_valid |-> !columns_beyond_nr)
+  else $error("dsd_qr: filter columns beyond NR = 4 are not zero");
+
   // Flush
   assert_no_accept_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) jp_flush |-> !qr_inbuf_ready)
   else $error("dsd_qr: group accepted during flush");
 
-  // Cover point: a group of a job whose channel has a column of zeros in use
+  // Cover points: a channel with a column of zeros in use over its NR rows, groups at
+  // eight antennas, and a group whose NR differs from the one accepted before it
   logic [MAX_LAYERS-1:0] zero_column;
 
   always_comb begin
     for (int l = 0; l < MAX_LAYERS; l++) begin
       zero_column[l] = 3'(l) < jp_cfg[inbuf_qr_group.slot].nt;
-      for (int r = 0; r < NUM_RX; r++) begin
-        if (inbuf_qr_group.h[r][l] != '0) zero_column[l] = 1'b0;
+      for (int r = 0; r < MAX_RX; r++) begin
+        if ((r < RX_PER_BEAT || inbuf_qr_group.nr8) && inbuf_qr_group.h[r][l] != '0) begin
+          zero_column[l] = 1'b0;
+        end
       end
     end
   end
 
-  `DSD_COVER(zero_column, inbuf_qr_valid && qr_inbuf_ready && !jp_flush &&
-                          inbuf_qr_group.erase == '0 && zero_column != '0)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_accept_nr8_q <= 1'b0;
+    else if (accept) last_accept_nr8_q <= inbuf_qr_group.nr8;
+  end
+
+  `DSD_COVER(
+      zero_column,
+      inbuf_qr_valid && qr_inbuf_ready && !jp_flush && inbuf_qr_group.erase == '0 && zero_column != '0)
+  `DSD_COVER(
+      zero_column_nr8,
+      inbuf_qr_valid && qr_inbuf_ready && !jp_flush && inbuf_qr_group.nr8 && inbuf_qr_group.erase == '0 && zero_column != '0)
+  `DSD_COVER(nr_change,
+             accept && !jp_flush && accepted_once_q && inbuf_qr_group.nr8 != last_accept_nr8_q)
 
 endmodule
 

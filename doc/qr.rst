@@ -354,6 +354,31 @@ of U was written, which moves the Schur update of level 2 to cycle 7. A solve st
 subtracts v̂[p] from the pivot in cycle 0 for step 14a and normalises the
 difference in cycle 1.
 
+The frames are built for eight antennas, and a group at NR = 4 runs through
+the same cycles with half of the antenna lanes on zero rows, so the interval
+(16 cycles) and the latency do not depend on NR. The unit clears ``h`` rows 4
+to 7 when it accepts a group at NR = 4, which makes every later step see
+zeros there whatever the input held. The lanes are as follows:
+
+=================== ============================================================
+Stage               Antenna lanes
+=================== ============================================================
+scale               eight split multipliers for step 3, one antenna row (four
+                    layers, both parts) per cycle, rows 0 to 7 in cycles 1 to 8
+gram                two lanes of sixteen multipliers for step 4, lane 0 over
+                    antennas 0 to 3 and lane 1 over antennas 4 to 7, each with
+                    its own sums
+solve               two lanes for step 15, antennas r and r + 4 in the same
+                    cycle, sharing the coefficient
+update              four split multipliers for step 16, two antennas per cycle
+                    in cycles 1 to 4
+=================== ============================================================
+
+The Gram stage joins its two lanes in cycle 10. The off-diagonal sums of the
+lanes are added there, and on the diagonal the low 32 bits of both lanes and
+of v[l] go into one three-term add, whose carry of up to 2 enters the upper
+half in cycle 11. Each lane sums its four antennas in 36-bit accumulators.
+
 The reciprocal square root (``dsd_qr_rsqrt``) takes its mantissa m in one
 cycle and has ρ ready 14 cycles later. Bits 15 and 14 of ρ are fixed, because
 2^15 ≤ ρ ≤ 46340, and bit 13 is set when 25m ≤ 2^20, so the recurrence loads

@@ -102,6 +102,18 @@ module tb_qr;
   int zero_channel_shift_limit;
   int interference_groups;
   int dropped_levels;
+  int compared_nr8;
+  int erased_ill_nr8;
+  int erased_numeric_nr8;
+  int extreme_nr8;
+  int zero_column_nr8_checked;
+  int zero_channel_nr8_checked;
+  int nr_changes;
+  int nr_changes_back_to_back;
+  int stray_row_groups;
+  int random_start;
+  bit stray_rows;
+  logic last_accept_nr8;
   job_cfg_t accepted_cfg[$];
   logic [ILL_COND_W-1:0] accepted_ill[$];
   int in_flight[NUM_SLOTS];
@@ -154,6 +166,7 @@ module tb_qr;
                                         input int index, output int column, output int other);
     group_t group;
     int scale;
+    int rows;
     scale = 1 << $urandom_range(4, 13);
     column = $urandom_range(0, MAX_LAYERS - 1);
     other = (column + 1 + $urandom_range(0, MAX_LAYERS - 2)) % MAX_LAYERS;
@@ -163,7 +176,9 @@ module tb_qr;
     group.prb = 9'(index);
     group.sub = 2'(index % 3);
     group.last = ($urandom_range(0, 15) == 0);
-    for (int r = 0; r < NUM_RX; r++) begin
+    group.nr8 = jp_cfg[slot].nr8;
+    rows = group.nr8 ? MAX_RX : RX_PER_BEAT;
+    for (int r = 0; r < rows; r++) begin
       for (int l = 0; l < MAX_LAYERS; l++) group.h[r][l] = random_entry(scale);
     end
     // Noise a few dB to 40 dB below the channel
@@ -172,16 +187,16 @@ module tb_qr;
 
     case (kind)
       CH_CORRELATED: begin
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < rows; r++) begin
           group.h[r][other].re = clip16(int'(group.h[r][column].re) + gauss(scale / 16));
           group.h[r][other].im = clip16(int'(group.h[r][column].im) + gauss(scale / 16));
         end
       end
       CH_RANK_DEFICIENT: begin
-        for (int r = 0; r < NUM_RX; r++) group.h[r][other] = group.h[r][column];
+        for (int r = 0; r < rows; r++) group.h[r][other] = group.h[r][column];
       end
       CH_ZERO_COLUMN: begin
-        for (int r = 0; r < NUM_RX; r++) group.h[r][column] = '0;
+        for (int r = 0; r < rows; r++) group.h[r][column] = '0;
         case ($urandom_range(
             0, 2
         ))
@@ -191,14 +206,14 @@ module tb_qr;
         endcase
       end
       CH_TINY_HUGE: begin
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < rows; r++) begin
           group.h[r][column] = random_entry(2);
           group.h[r][other]  = random_entry(20000);
         end
         group.sigma2 = 32'($urandom_range(1, 16));
       end
       CH_INTERFERENCE: begin
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < rows; r++) begin
           group.h[r][column].re = clip16((int'(group.h[r][column].re) * 316) / 100);
           group.h[r][column].im = clip16((int'(group.h[r][column].im) * 316) / 100);
         end
@@ -206,7 +221,7 @@ module tb_qr;
       CH_SIGMA_ZERO: group.sigma2 = '0;
       CH_SATURATED: group.erase[ERASE_SATURATED] = 1'b1;
       CH_EXTREME: begin
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < rows; r++) begin
           for (int l = 0; l < MAX_LAYERS; l++) begin
             group.h[r][l].re = $urandom_range(0, 1) ? 16'sh7FFF : -16'sh8000;
             group.h[r][l].im = $urandom_range(0, 1) ? 16'sh7FFF : -16'sh8000;
@@ -215,7 +230,7 @@ module tb_qr;
         group.sigma2 = $urandom_range(0, 1) ? 32'hFFFF_FFFF : 32'd1;
       end
       CH_RANDOM_BITS: begin
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < rows; r++) begin
           for (int l = 0; l < MAX_LAYERS; l++) group.h[r][l] = cplx16_t'($urandom);
         end
         group.sigma2 = $urandom;
@@ -227,7 +242,7 @@ module tb_qr;
       set_weak_interferers(group, kind, jp_cfg[slot], column, other);
       CH_DESIRED_ZERO: begin
         column = $urandom_range(0, int'(jp_cfg[slot].ns) - 1);
-        for (int r = 0; r < NUM_RX; r++) group.h[r][column] = '0;
+        for (int r = 0; r < rows; r++) group.h[r][column] = '0;
       end
       CH_INTERFERER_COPY: set_interferer_copy(group, jp_cfg[slot], column, other);
       // Noise of 2^31 and more over no signal takes a filter row's shift past 63
@@ -237,6 +252,13 @@ module tb_qr;
       end
       default: ;
     endcase
+
+    // Rows beyond NR carry values that the unit must ignore
+    if (!group.nr8 && stray_rows) begin
+      for (int r = RX_PER_BEAT; r < MAX_RX; r++) begin
+        for (int l = 0; l < MAX_LAYERS; l++) group.h[r][l] = random_entry(scale);
+      end
+    end
     return group;
   endfunction
 
@@ -254,6 +276,8 @@ module tb_qr;
     bit weak_column[MAX_LAYERS];
     bit tiny_column[MAX_LAYERS];
     longint energy;
+    int rows;
+    rows = group.nr8 ? MAX_RX : RX_PER_BEAT;
     ni = int'(cfg.ni);
     ns = int'(cfg.ns);
     column = ns + $urandom_range(0, ni - 1);
@@ -264,7 +288,7 @@ module tb_qr;
       weak_column[l] = (l == column) || (weak_count == 2 && l == other);
       tiny_column[l] = weak_column[l] && (kind == CH_INTERFERER_TINY ||
                             (kind == CH_INTERFERERS_GONE && $urandom_range(0, 1) == 1));
-      for (int r = 0; r < NUM_RX; r++) begin
+      for (int r = 0; r < rows; r++) begin
         if (tiny_column[l]) begin
           group.h[r][l] = random_entry(2);
         end else if (weak_column[l]) begin
@@ -276,7 +300,7 @@ module tb_qr;
       end
       if (tiny_column[l]) begin
         if (group.h[0][l] == '0) group.h[0][l].re = 16'sd1;
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < rows; r++) begin
           energy += longint'(group.h[r][l].re) * group.h[r][l].re +
               longint'(group.h[r][l].im) * group.h[r][l].im;
         end
@@ -294,9 +318,11 @@ module tb_qr;
     longint energy;
     longint noise;
     int column_scale;
+    int rows;
+    rows = group.nr8 ? MAX_RX : RX_PER_BEAT;
     column_scale = 1 << $urandom_range(4, 9);
     energy = 0;
-    for (int r = 0; r < NUM_RX; r++) begin
+    for (int r = 0; r < rows; r++) begin
       for (int l = 0; l < MAX_LAYERS; l++) begin
         group.h[r][l] = random_entry((l == column) ? column_scale : 8 * column_scale);
       end
@@ -331,12 +357,14 @@ module tb_qr;
     int scale;
     int gain;
     bit negate;
+    int rows;
+    rows   = group.nr8 ? MAX_RX : RX_PER_BEAT;
     scale  = 1 << $urandom_range(9, 12);
     column = int'(cfg.ns) + $urandom_range(0, int'(cfg.ni) - 1);
     other  = $urandom_range(0, int'(cfg.ns) - 1);
     gain   = $urandom_range(0, 5) - 2;
     negate = 1'($urandom_range(0, 1));
-    for (int r = 0; r < NUM_RX; r++) begin
+    for (int r = 0; r < rows; r++) begin
       for (int l = 0; l < MAX_LAYERS; l++) group.h[r][l] = random_entry(scale);
       for (int part = 0; part < 2; part++) begin
         int value;
@@ -405,7 +433,7 @@ module tb_qr;
       if (got.filt_exp[k] != want.filt_exp[k]) begin
         $display("  filt_exp[%0d] %0d, expected %0d", k, got.filt_exp[k], want.filt_exp[k]);
       end
-      for (int r = 0; r < NUM_RX; r++) begin
+      for (int r = 0; r < MAX_RX; r++) begin
         if (got.filt[k][r] != want.filt[k][r]) begin
           $display("  filt[%0d][%0d] (%0d, %0d), expected (%0d, %0d)", k, r, got.filt[k][r].re,
                    got.filt[k][r].im, want.filt[k][r].re, want.filt[k][r].im);
@@ -439,10 +467,15 @@ module tb_qr;
     end
     check_factors(want, cfg, kind, column, ill);
     check_interference(want, group, cfg, kind, column, other, ill);
-    if (kind == CH_ZERO_CHANNEL) check_zero_channel(want, cfg);
+    if (kind == CH_ZERO_CHANNEL) begin
+      check_zero_channel(want, cfg);
+      if (group.nr8) zero_channel_nr8_checked++;
+    end
+    if (group.nr8 && (kind == CH_EXTREME || kind == CH_RANDOM_BITS)) extreme_nr8++;
     if (kind == CH_ZERO_COLUMN && column < int'(cfg.nt) &&
         (cfg.ni == 0 || column < int'(cfg.ns))) begin
       zero_column_checked++;
+      if (group.nr8) zero_column_nr8_checked++;
       if (!want.erase[ERASE_ILL_COND]) begin
         $error("tb_qr: zero column %0d not flagged ill-conditioned", column);
         errors++;
@@ -532,8 +565,10 @@ module tb_qr;
     int level[MAX_LAYERS];
     bit tiny_dropped;
     bit both_zero;
+    int rows;
+    rows = group.nr8 ? MAX_RX : RX_PER_BEAT;
     both_zero = 1'b1;
-    for (int r = 0; r < NUM_RX; r++) begin
+    for (int r = 0; r < rows; r++) begin
       if (group.h[r][column] != '0 || group.h[r][other] != '0) both_zero = 1'b0;
     end
     for (int k = 0; k < MAX_LAYERS; k++) begin
@@ -595,6 +630,12 @@ module tb_qr;
       accepted_cfg.push_back(jp_cfg[inbuf_qr_group.slot]);
       accepted_ill.push_back(ill_cond);
       in_flight[inbuf_qr_group.slot]++;
+      if (accepted > 0 && inbuf_qr_group.nr8 != last_accept_nr8) begin
+        nr_changes++;
+        if (cycle - last_accept == INTERVAL) nr_changes_back_to_back++;
+      end
+      if (!inbuf_qr_group.nr8 && stray_rows) stray_row_groups++;
+      last_accept_nr8 = inbuf_qr_group.nr8;
       if (accepted > 0 && cycle - last_accept < min_interval)
         min_interval = int'(cycle - last_accept);
       last_accept = cycle;
@@ -640,6 +681,11 @@ module tb_qr;
                          sent_other.pop_front(), ill);
         if (want.erase[ERASE_ILL_COND]) erased_ill++;
         if (want.erase[ERASE_NUMERIC]) erased_numeric++;
+        if (group.nr8) begin
+          if (want.erase[ERASE_ILL_COND]) erased_ill_nr8++;
+          if (want.erase[ERASE_NUMERIC]) erased_numeric_nr8++;
+          compared_nr8++;
+        end
         compared++;
       end
     end
@@ -684,11 +730,12 @@ module tb_qr;
     end
   endtask
 
-  task automatic measure_rate();
+  task automatic measure_rate(input bit nr8);
     job_cfg_t cfg;
     longint start;
     int count;
     cfg = make_cfg();
+    cfg.nr8 = nr8;
     wait_drained();
     ready_percent = 100;
     min_interval = 1 << 30;
@@ -699,8 +746,8 @@ module tb_qr;
     run_job(0, cfg, count, 0, CH_RAYLEIGH);
     wait_drained();
     $display(
-        "tb_qr: initiation interval %0d cycles (minimum between accepts), %0d groups in %0d cycles",
-        min_interval, count, cycle - start);
+        "tb_qr: NR = %0d, initiation interval %0d cycles (minimum between accepts), %0d groups in %0d cycles",
+        nr8 ? 8 : 4, min_interval, count, cycle - start);
     $display("tb_qr: latency %0d to %0d cycles from accept to output", min_latency, max_latency);
     if (min_interval != INTERVAL) begin
       $error("tb_qr: initiation interval %0d, expected %0d", min_interval, INTERVAL);
@@ -712,9 +759,10 @@ module tb_qr;
     end
   endtask
 
-  task automatic flush_test();
+  task automatic flush_test(input bit nr8);
     job_cfg_t cfg;
     cfg = make_cfg();
+    cfg.nr8 = nr8;
     fork
       run_job(1, cfg, 8, 0, -1);
     join_none
@@ -752,11 +800,12 @@ module tb_qr;
   endtask
 
   // Reset with groups inside, then a group offered in the first cycle after it
-  task automatic reset_test();
+  task automatic reset_test(input bit nr8);
     job_cfg_t cfg;
     int first;
     longint released;
     cfg = make_cfg();
+    cfg.nr8 = nr8;
     fork
       run_job(0, cfg, 12, 0, -1);
     join_none
@@ -773,6 +822,7 @@ module tb_qr;
     clear_scoreboard();
     first = accepted;
     jp_cfg[1] = make_cfg();
+    jp_cfg[1].nr8 = nr8;
     begin
       int column;
       int other;
@@ -792,6 +842,32 @@ module tb_qr;
       errors++;
     end
     wait_drained();
+  endtask
+
+  // Groups of both antenna counts back to back: slot 0 holds a job at NR = 4 and slot 1
+  // one at NR = 8, and each group picks its slot at random
+  task automatic run_mixed(input job_cfg_t cfg4, input job_cfg_t cfg8, input int groups,
+                           input int kind);
+    while (in_flight[0] != 0 || in_flight[1] != 0) @(negedge clk);
+    cfg4.nr8  = 1'b0;
+    cfg8.nr8  = 1'b1;
+    jp_cfg[0] = cfg4;
+    jp_cfg[1] = cfg8;
+    @(negedge clk);
+    for (int i = 0; i < groups; i++) begin
+      channel_e this_kind;
+      group_t group;
+      logic [SLOT_W-1:0] slot;
+      int column;
+      int other;
+      slot = 1'($urandom_range(0, 1));
+      this_kind = (kind < 0) ? channel_e'($urandom_range(0, CH_KINDS - 1)) : channel_e'(kind);
+      group = make_group(this_kind, slot, i, column, other);
+      send(group, 0);
+      sent_kind.push_back(this_kind);
+      sent_column.push_back(column);
+      sent_other.push_back(other);
+    end
   endtask
 
   initial begin
@@ -816,6 +892,17 @@ module tb_qr;
     zero_channel_shift_limit = 0;
     interference_groups = 0;
     dropped_levels = 0;
+    compared_nr8 = 0;
+    erased_ill_nr8 = 0;
+    erased_numeric_nr8 = 0;
+    extreme_nr8 = 0;
+    zero_column_nr8_checked = 0;
+    zero_channel_nr8_checked = 0;
+    nr_changes = 0;
+    nr_changes_back_to_back = 0;
+    stray_row_groups = 0;
+    stray_rows = 1'b0;
+    last_accept_nr8 = 1'b0;
     ready_percent = 100;
     min_interval = 1 << 30;
     max_latency = 0;
@@ -833,7 +920,7 @@ module tb_qr;
     repeat (2) @(negedge clk);
 
     // Rate and latency with a free output
-    measure_rate();
+    measure_rate(1'b0);
 
     // Every channel kind at every NT and ordering
     ready_percent = 70;
@@ -939,15 +1026,153 @@ module tb_qr;
     ill_cond = ILL_COND_RESET;
 
     // Flush with groups in flight, then more traffic
-    flush_test();
+    flush_test(1'b0);
 
-    reset_test();
+    reset_test(1'b0);
 
     // Random jobs under backpressure
     ready_percent = 40;
     while (accepted < RANDOM_GROUPS) begin
       job_cfg_t cfg;
       cfg = ($urandom_range(0, 2) == 0) ? random_interference_cfg() : make_cfg();
+      run_job(1'($urandom_range(0, 1)), cfg, $urandom_range(4, 40), $urandom_range(0, 30), -1);
+      if ($urandom_range(0, 3) == 0) ready_percent = $urandom_range(5, 100);
+    end
+    wait_drained();
+
+    // Eight receive antennas: rate and latency with a free output
+    measure_rate(1'b1);
+
+    // Every channel kind at every NT and ordering
+    ready_percent = 70;
+    for (int kind = 0; kind < CH_KINDS; kind++) begin
+      for (int nt = 1; nt <= MAX_LAYERS; nt++) begin
+        for (int order = 0; order < 2; order++) begin
+          job_cfg_t cfg;
+          cfg = make_cfg();
+          cfg.nr8 = 1'b1;
+          cfg.nt = 3'(nt);
+          cfg.ns = 3'($urandom_range(1, nt));
+          cfg.order_modified = 1'(order);
+          run_job(1'((kind + nt + order) % 2), cfg, 3, 10, kind);
+        end
+      end
+    end
+
+    // Every modulation mix
+    for (int mix = 0; mix < 256; mix++) begin
+      job_cfg_t cfg;
+      cfg = make_cfg();
+      cfg.nr8 = 1'b1;
+      cfg.nt = 3'd4;
+      for (int l = 0; l < MAX_LAYERS; l++) cfg.mod[l] = mod_e'((mix >> (2 * l)) & 3);
+      run_job(1'(mix % 2), cfg, 1, 0, -1);
+    end
+    wait_drained();
+
+    // Zero channels, zero columns over all eight rows at ILL_COND = 0, and full-scale
+    // channels, which take the Gram sums of eight rows to their largest values
+    for (int nt = 1; nt <= MAX_LAYERS; nt++) begin
+      job_cfg_t cfg;
+      cfg = make_cfg();
+      cfg.nr8 = 1'b1;
+      cfg.nt = 3'(nt);
+      cfg.ns = 3'(nt);
+      for (int l = 0; l < MAX_LAYERS; l++) cfg.mod[l] = MOD_QPSK;
+      run_job(1'(nt % 2), cfg, 4, 0, CH_ZERO_CHANNEL);
+    end
+    wait_drained();
+    ill_cond = 16'd0;
+    begin
+      job_cfg_t cfg;
+      cfg = make_cfg();
+      cfg.nr8 = 1'b1;
+      run_job(0, cfg, 20, 0, CH_ZERO_COLUMN);
+    end
+    wait_drained();
+    ill_cond = ILL_COND_RESET;
+    for (int nt = 1; nt <= MAX_LAYERS; nt++) begin
+      for (int mod = 0; mod < 4; mod++) begin
+        job_cfg_t cfg;
+        cfg = make_cfg();
+        cfg.nr8 = 1'b1;
+        cfg.nt = 3'(nt);
+        cfg.ns = 3'(nt);
+        for (int l = 0; l < MAX_LAYERS; l++) cfg.mod[l] = mod_e'(mod);
+        run_job(1'(mod % 2), cfg, 4, 0, CH_EXTREME);
+        run_job(1'(mod % 2), cfg, 4, 0, CH_RANDOM_BITS);
+      end
+    end
+
+    // Columns at the ill-conditioning limit under the reset threshold and ILL_COND = 1
+    for (int t = 0; t < 2; t++) begin
+      wait_drained();
+      ill_cond = (t == 0) ? ILL_COND_RESET : 16'd1;
+      for (int mod = 0; mod < 4; mod++) begin
+        job_cfg_t cfg;
+        cfg = make_cfg();
+        cfg.nr8 = 1'b1;
+        for (int l = 0; l < MAX_LAYERS; l++) cfg.mod[l] = mod_e'(mod);
+        run_job(1'(mod % 2), cfg, 6, 0, CH_NEAR_LIMIT);
+        run_job(1'(mod % 2), cfg, 2, 0, CH_TINY_SIGMA);
+      end
+    end
+    wait_drained();
+    ill_cond = ILL_COND_RESET;
+
+    // Weak and copied interferers
+    for (int ni = 1; ni <= NI_MAX; ni++) begin
+      for (int kind = CH_INTERFERER_ZERO; kind <= CH_INTERFERER_COPY; kind++) begin
+        job_cfg_t cfg;
+        if (kind == CH_INTERFERERS_GONE && ni == 1) continue;
+        cfg = make_interference_cfg(
+            ni,
+            CAND_SETS[$urandom_range(
+                0, NUM_CAND_SETS-1
+            )],
+            CAND_SETS[$urandom_range(
+                0, NUM_CAND_SETS-1)]
+        );
+        cfg.nr8 = 1'b1;
+        run_job(1'(kind % 2), cfg, 8, 0, kind);
+      end
+    end
+    wait_drained();
+
+    // Groups at NR = 4 with values in rows 4 to 7
+    stray_rows = 1'b1;
+    for (int i = 0; i < 8; i++) run_job(1'(i % 2), make_cfg(), 8, 0, -1);
+    wait_drained();
+    stray_rows = 1'b0;
+
+    // Both antenna counts back to back, with a free output and under backpressure
+    ready_percent = 100;
+    run_mixed(make_cfg(), make_cfg(), 64, CH_RAYLEIGH);
+    wait_drained();
+    if (nr_changes_back_to_back == 0) begin
+      $error("tb_qr: no groups of both antenna counts were accepted back to back");
+      errors++;
+    end
+    for (int i = 0; i < 12; i++) begin
+      job_cfg_t cfg4;
+      job_cfg_t cfg8;
+      cfg4 = ($urandom_range(0, 2) == 0) ? random_interference_cfg() : make_cfg();
+      cfg8 = ($urandom_range(0, 2) == 0) ? random_interference_cfg() : make_cfg();
+      ready_percent = $urandom_range(20, 100);
+      run_mixed(cfg4, cfg8, $urandom_range(10, 40), -1);
+    end
+    wait_drained();
+
+    flush_test(1'b1);
+    reset_test(1'b1);
+
+    // Random jobs of either antenna count under backpressure
+    ready_percent = 40;
+    random_start  = accepted;
+    while (accepted - random_start < RANDOM_GROUPS) begin
+      job_cfg_t cfg;
+      cfg = ($urandom_range(0, 2) == 0) ? random_interference_cfg() : make_cfg();
+      cfg.nr8 = 1'($urandom_range(0, 1));
       run_job(1'($urandom_range(0, 1)), cfg, $urandom_range(4, 40), $urandom_range(0, 30), -1);
       if ($urandom_range(0, 3) == 0) ready_percent = $urandom_range(5, 100);
     end
@@ -977,6 +1202,19 @@ module tb_qr;
              interferer_copy_dropped);
     $display("tb_qr: %0d zero channels checked, %0d filter rows at the shift limit",
              zero_channel_checked, zero_channel_shift_limit);
+    $display("tb_qr: NR = 8: %0d groups compared, %0d ill-conditioned, %0d numeric erasures",
+             compared_nr8, erased_ill_nr8, erased_numeric_nr8);
+    $display("tb_qr: NR = 8: %0d zero-column, %0d zero-channel and %0d full-scale groups",
+             zero_column_nr8_checked, zero_channel_nr8_checked, extreme_nr8);
+    $display("tb_qr: %0d changes of NR between accepted groups, %0d of them back to back",
+             nr_changes, nr_changes_back_to_back);
+    $display("tb_qr: %0d groups at NR = 4 with values in rows 4 to 7", stray_row_groups);
+    if (compared_nr8 == 0 || erased_ill_nr8 == 0 || erased_numeric_nr8 == 0 ||
+        zero_column_nr8_checked == 0 || zero_channel_nr8_checked == 0 || extreme_nr8 == 0 ||
+        stray_row_groups == 0) begin
+      $error("tb_qr: a case at eight antennas was never exercised");
+      errors++;
+    end
     if (erased_ill == 0 || erased_numeric == 0 || zero_column_checked == 0 ||
         tiny_huge_checked == 0) begin
       $error("tb_qr: an erasure reason was never exercised");

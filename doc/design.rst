@@ -52,14 +52,21 @@ the job's status has been written. Units look parameters up by the slot that
 travels with every record, so two jobs can be in flight with different
 parameters.
 
+The decode takes NR from word 1 bits 11:10. Codes 2 and 3 fail the field
+check, and ``nr8`` is set for codes 1, 2 and 3, because the input buffer drains
+a rejected job with an invalid code at the lengths of NR = 8. The input buffer
+takes the job's shape from ``jp_cfg[slot].nr8`` and hands it on in every group
+and RE record (``nr8``). The units after the rotation never see it.
+
 ``jp_inbuf_valid`` with ``jp_inbuf_slot`` offers the next job to the input
 buffer, which accepts it (``inbuf_jp_ready``) only after the previous job's
 input has ended. ``inbuf_jp_done`` reports the end of a job's input with the
-code from its packets (OK, LENGTH_ERROR, FRAMING_ERROR or INPUT_TIMEOUT). For a
-rejected job it comes after both packets have been drained, and no record of
-that job leaves the input buffer. ``pack_jp_done`` reports that a job's packet
-has closed, with its RE counts. A job that is not rejected completes when both
-have arrived. Status writes, RING_HEAD and interrupts follow ring order.
+code from its packets (OK, LENGTH_ERROR, FRAMING_ERROR, INPUT_TIMEOUT or
+NR_MISMATCH). For a rejected job it comes after both packets have been drained,
+and no record of that job leaves the input buffer. ``pack_jp_done`` reports
+that a job's packet has closed, with its RE counts. A job that is not rejected
+completes when both have arrived. Status writes, RING_HEAD and interrupts
+follow ring order.
 
 After a failed status write the job processor lets go of the input (interface
 chapter, "Errors"). ``jp_inbuf_discard`` is high while the halted table is
@@ -165,12 +172,25 @@ group's erase bits are set or its own ȳ saturates.
 
 The rotation computes, for level k and antenna r,
 
-``ȳ_k = sat16((Σ_r F_kr · y_r + h) >> s_k)``, with ``h = 2^(s_k - 1)``, or 0
+``ȳ_k = sat16((Σ_{r<NR} F_kr · y_r + h) >> s_k)``, with ``h = 2^(s_k - 1)``, or 0
 when s_k is 0
 
-with exact complex products, an arithmetic shift, and saturation to the signed
+with exact complex products, an exact sum over the job's NR antennas (36 bits
+with the sign at NR = 8), an arithmetic shift, and saturation to the signed
 16-bit range. A saturated ȳ of a level in use erases the RE
 (``ERASE_NUMERIC``). F and s come from the QR unit.
+
+In hardware every level is summed over all eight antennas at either NR. An RE
+passes twice through an eight-stage pipeline, two levels per pass, so 64
+multipliers (two levels, eight antennas, four real products) give one RE every
+two cycles. The stages hold the operands, the real products, the complex terms,
+the sums of two and of four antennas, the whole sum with the rounding term, the
+rounding add with the shift, and the saturation, so no stage holds more than
+one 16x16 product or one add in series. At NR = 4 antennas 4 to 7 of the
+samples and of the filter are zero and add nothing. The group register holds
+the full 4 x 8 filter of an NR = 8 group. The rotation's checker asserts that
+every RE it takes is whole, that is, it has its group's NR and at NR = 4 its
+antennas 4 to 7 are zero.
 
 The dispatcher sends erased REs to the LLR unit as ``erasure_t`` and all others
 to an engine as ``task_t`` with the job's T1, b, cap and Lmax. Engines return a
@@ -1094,7 +1114,7 @@ Counters
 The health unit has three more counters, ITERATIVE_RES, APRI_DROPPED_PACKETS
 and APRI_CLAMPED_BYTES, in words 31 to 33 of a counter window of 64 words
 (``HEALTH_WORDS_ITERATIVE``). The register file decodes 0x100 to 0x1FF as that
-window, and words 34 to 63 read zero. The new counters saturate and clear like
+window, and words 35 to 63 read zero. The new counters saturate and clear like
 the others. Their events come in on three ports.
 
 ============================== ===================== ====== =============================================
@@ -1121,6 +1141,10 @@ count one cycle later, and the count reaches its counter three cycles after
 the beat's handshake, as the interface chapter requires. A first beat that the
 intake holds for the next job counts when that job takes it. Until the
 a-priori intake drives them, ``dsd_top`` ties both to 0.
+
+Word 34 holds NR_MISMATCH_JOBS. It takes the same job event as JOBS_BY_CODE
+(``jp_health_job_valid`` with ``jp_health_job_code``, from the acknowledged
+status write), counted when the code is 7, so it needs no port of its own.
 
 Throughput
 ~~~~~~~~~~

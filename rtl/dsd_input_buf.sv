@@ -7,7 +7,9 @@
 // packet's framing. This module keeps the job's code (first error wins),
 // counts the input time-out with each stream's drain allowance, tells the
 // intakes when the job is abandoned, and reports the end of the job's input
-// once every record of the job is written.
+// once every record of the job is written. A job takes its packets at its own
+// NR, and a start beat sent for the other NR ends the job at once with every
+// RE erased, as a framing error does.
 module dsd_input_buf
   import dsd_pkg::*;
 (
@@ -78,10 +80,14 @@ module dsd_input_buf
   localparam int CHAN_LEVEL_W = $clog2(CHAN_FIFO_DEPTH + 1);
   localparam int COUNT_W = TIMEOUT_W + 1;
   localparam int RE_COUNT_W = 16;
-  // Packet lengths of any descriptor, rejected ones included
+  // Packet lengths of any descriptor, rejected ones included. A valid job
+  // needs BEAT_COUNT_W bits, and the raw counts of a rejected one at NR = 8
+  // need one more.
   localparam int UNITS_W = SYM_W + PRB_W;
   localparam int RES_PER_PRB = GROUPS_PER_PRB * GROUP_RES;
-  localparam int LENGTH_W = $clog2((2 ** UNITS_W) * BEATS_PER_PRB);
+  localparam int PRB_BEATS_4 = 1 + MATRICES_PER_PRB * RX_PER_BEAT;
+  localparam int PRB_BEATS_8 = 1 + MATRICES_PER_PRB * MAX_RX;
+  localparam int LENGTH_W = $clog2((2 ** UNITS_W) * PRB_BEATS_8);
 
   // Running job
   logic run_q;
@@ -97,6 +103,7 @@ module dsd_input_buf
   logic [2:0] nt_q;
   logic reject_q;
   logic iterative_q;
+  logic nr8_q;
   status_e code_q;
   status_e code_event;
   logic framed_q;
@@ -127,6 +134,7 @@ module dsd_input_buf
   logic chan_newer;
   logic chan_stale;
   logic chan_length_error;
+  logic chan_nr_mismatch;
   logic chan_ready_owed;
   logic chan_fresh;
   logic chan_take;
@@ -146,6 +154,7 @@ module dsd_input_buf
   logic rx_newer;
   logic rx_stale;
   logic rx_length_error;
+  logic rx_nr_mismatch;
   logic rx_ready_owed;
   logic rx_fresh;
   logic rx_take;
@@ -173,6 +182,8 @@ module dsd_input_buf
   logic apri_take;
   logic apri_covered;
   logic newer;
+  logic nr_mismatch;
+  logic abandon;
   logic length_error;
   logic others_ended;
   logic chan_held;
@@ -236,6 +247,7 @@ module dsd_input_buf
       nt_q          <= '0;
       reject_q      <= 1'b0;
       iterative_q   <= 1'b0;
+      nr8_q         <= 1'b0;
       sym_count_q   <= '0;
       prb_count_q   <= '0;
     end else if (accept) begin
@@ -246,6 +258,7 @@ module dsd_input_buf
       nt_q          <= jp_cfg[jp_inbuf_slot].nt;
       reject_q      <= jp_cfg[jp_inbuf_slot].reject;
       iterative_q   <= jp_apri_cfg[jp_inbuf_slot].iterative;
+      nr8_q         <= jp_cfg[jp_inbuf_slot].nr8;
       sym_count_q   <= jp_cfg[jp_inbuf_slot].sym_count;
       prb_count_q   <= jp_cfg[jp_inbuf_slot].prb_count;
     end
@@ -260,6 +273,8 @@ module dsd_input_buf
       code_event = STATUS_FRAMING_ERROR;
     end else if (timeout_expire) begin
       code_event = STATUS_INPUT_TIMEOUT;
+    end else if (nr_mismatch) begin
+      code_event = STATUS_NR_MISMATCH;
     end
   end
 
@@ -271,13 +286,13 @@ module dsd_input_buf
       abandon_framing_q <= 1'b0;
       abandon_timeout_q <= 1'b0;
     end else begin
-      abandon_framing_q <= watching && newer;
+      abandon_framing_q <= watching && abandon;
       abandon_timeout_q <= timeout_expire;
       // One write each, as for active_q
       if (accept || (watching && code_q == STATUS_OK)) begin
         code_q <= accept ? STATUS_OK : code_event;
       end
-      if (accept || (watching && newer)) begin
+      if (accept || (watching && abandon)) begin
         framed_q <= !accept;
       end
       if (accept || (watching && timeout_expire)) begin
@@ -287,9 +302,13 @@ module dsd_input_buf
   end
 
   assign newer = chan_newer || rx_newer || apri_newer;
+  assign nr_mismatch = chan_nr_mismatch || rx_nr_mismatch;
+  assign abandon = newer || nr_mismatch;
   assign length_error = chan_length_error || rx_length_error || apri_length_error;
 
-  // Groups leave only when the job's packets have started or the job was abandoned
+  // Groups leave only when the job's packets have started or the job was
+  // abandoned. A start beat's NR check sets framed_q in the same edge as its
+  // started flag, so no group of a mismatched job goes out with data.
   assign open = (chan_started && rx_started && (apri_started || !iterative_q)) || framed_q ||
                 timed_out_q;
 
@@ -330,8 +349,8 @@ module dsd_input_buf
   end
 
   assign job_units   = UNITS_W'(sym_count_q) * UNITS_W'(prb_count_q);
-  assign chan_length = LENGTH_W'(job_units) * LENGTH_W'(BEATS_PER_PRB);
-  assign rx_length   = LENGTH_W'(job_units) * LENGTH_W'(RES_PER_PRB);
+  assign chan_length = LENGTH_W'(job_units) * LENGTH_W'(nr8_q ? PRB_BEATS_8 : PRB_BEATS_4);
+  assign rx_length   = LENGTH_W'(job_units) * LENGTH_W'(nr8_q ? 2 * RES_PER_PRB : RES_PER_PRB);
 
   dsd_input_drain #(
       .LENGTH_W(LENGTH_W)
@@ -386,6 +405,7 @@ module dsd_input_buf
       .ctrl_chan_last_symbol    (last_symbol_q),
       .ctrl_chan_last_prb       (last_prb_q),
       .ctrl_chan_reject         (reject_q),
+      .ctrl_chan_nr8            (nr8_q),
       .rx_chan_group_end        (rx_group_end),
       .rx_chan_prb_end          (rx_prb_end),
       .rx_chan_ended            (rx_ended),
@@ -393,6 +413,7 @@ module dsd_input_buf
       .chan_ctrl_newer          (chan_newer),
       .chan_ctrl_stale          (chan_stale),
       .chan_ctrl_length_error   (chan_length_error),
+      .chan_ctrl_nr_mismatch    (chan_nr_mismatch),
       .chan_ctrl_done           (chan_intake_done),
       .chan_ctrl_idle           (chan_idle),
       .chan_group_ended         (chan_ended),
@@ -446,6 +467,7 @@ module dsd_input_buf
       .ctrl_group_last_prb   (last_prb_q),
       .ctrl_group_nt         (nt_q),
       .ctrl_group_reject     (reject_q),
+      .ctrl_group_nr8        (nr8_q),
       .chan_group_ended      (chan_ended),
       .fifo_group_valid      (fifo_group_valid),
       .group_fifo_ready      (group_fifo_ready),
@@ -485,10 +507,12 @@ module dsd_input_buf
       .ctrl_rx_last_symbol    (last_symbol_q),
       .ctrl_rx_last_prb       (last_prb_q),
       .ctrl_rx_reject         (reject_q),
+      .ctrl_rx_nr8            (nr8_q),
       .rx_ctrl_started        (rx_started),
       .rx_ctrl_newer          (rx_newer),
       .rx_ctrl_stale          (rx_stale),
       .rx_ctrl_length_error   (rx_length_error),
+      .rx_ctrl_nr_mismatch    (rx_nr_mismatch),
       .rx_ctrl_done           (rx_done),
       .rx_ctrl_idle           (rx_idle),
       .rx_ctrl_held           (rx_held),

@@ -4,7 +4,8 @@
 // held beat sits in its place as header or row. Beats in their place go to the
 // channel FIFO, and the group builder behind it turns them into groups. A lead
 // counter keeps the job's channel beats within the specified lead over the
-// received samples, so the FIFO never has to hold more than that.
+// received samples, so the FIFO never has to hold more than that. A PRB has
+// NR rows per matrix, and the lead is one PRB at NR = 8 against two at NR = 4.
 module dsd_input_chan
   import dsd_pkg::*;
 (
@@ -31,6 +32,7 @@ module dsd_input_chan
     input logic [SYM_W-1:0] ctrl_chan_last_symbol,
     input logic [PRB_W-1:0] ctrl_chan_last_prb,
     input logic             ctrl_chan_reject,
+    input logic             ctrl_chan_nr8,
 
     // Sample groups written by the sample intake
     input logic rx_chan_group_end,
@@ -42,6 +44,7 @@ module dsd_input_chan
     output logic chan_ctrl_newer,
     output logic chan_ctrl_stale,
     output logic chan_ctrl_length_error,
+    output logic chan_ctrl_nr_mismatch,
     output logic chan_ctrl_done,
     output logic chan_ctrl_idle,
     output logic chan_group_ended,
@@ -71,16 +74,18 @@ module dsd_input_chan
   localparam int SEQ_LSB = 48;
   localparam int USER_START = 0;
   localparam int USER_HEADER = 1;
-  localparam int BEAT_W = $clog2(BEATS_PER_PRB);
-  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(BEATS_PER_PRB - 1);
+  localparam int PRB_BEATS_4 = 1 + MATRICES_PER_PRB * RX_PER_BEAT;
+  localparam int PRB_BEATS_8 = 1 + MATRICES_PER_PRB * MAX_RX;
+  localparam int BEAT_W = $clog2(PRB_BEATS_8);
+  localparam logic [BEAT_W-1:0] LAST_BEAT_4 = BEAT_W'(PRB_BEATS_4 - 1);
+  localparam logic [BEAT_W-1:0] LAST_BEAT_8 = BEAT_W'(PRB_BEATS_8 - 1);
 
   // Lead over the samples: the first group's header and rows, then two PRBs
-  localparam int LEAD_BEATS = 2 * BEATS_PER_PRB;
-  localparam int LEAD_START = 1 + NUM_RX + LEAD_BEATS;
-  localparam int LEAD_MAX = BEATS_PER_PRB * (2 ** PRB_W) * (2 ** SYM_W) + LEAD_START;
+  // at NR = 4 or one at NR = 8
+  localparam int LEAD_START_4 = 1 + RX_PER_BEAT + 2 * PRB_BEATS_4;
+  localparam int LEAD_START_8 = 1 + MAX_RX + PRB_BEATS_8;
+  localparam int LEAD_MAX = PRB_BEATS_8 * (2 ** PRB_W) * (2 ** SYM_W) + LEAD_START_8;
   localparam int LEAD_W = $clog2(LEAD_MAX + 1);
-  localparam logic [LEAD_W-1:0] GROUP_STEP = LEAD_W'(NUM_RX);
-  localparam logic [LEAD_W-1:0] PRB_STEP = LEAD_W'(NUM_RX + 1);
 
   // Held beat: the header flag above the beat
   localparam int HELD_W = 1 + AXIS_W;
@@ -97,18 +102,22 @@ module dsd_input_chan
   logic [SYM_W-1:0] symbol_q;
   logic [PRB_W-1:0] prb_q;
   logic [BEAT_W-1:0] beat_q;
+  logic [BEAT_W-1:0] last_beat;
   logic expect_header;
   logic final_beat;
 
   // Lead over the samples
   logic [LEAD_W-1:0] lead_q;
   logic [LEAD_W-1:0] lead_step;
+  logic [LEAD_W-1:0] lead_start;
+  logic [LEAD_W-1:0] group_step;
   logic lead_stop;
 
   assign head_header = hold_data[AXIS_W];
+  assign last_beat = ctrl_chan_nr8 ? LAST_BEAT_8 : LAST_BEAT_4;
   assign expect_header = (beat_q == '0);
   assign final_beat = (symbol_q == ctrl_chan_last_symbol) && (prb_q == ctrl_chan_last_prb) &&
-                      (beat_q == LAST_BEAT);
+                      (beat_q == last_beat);
 
   // The lead holds only the job's own beats, and only while samples can still
   // come. The beat taken while the packet's final beat leaves is not the job's.
@@ -147,6 +156,8 @@ module dsd_input_chan
       .intake_seq_can_take     (ctrl_chan_reject || fifo_chan_ready),
       .intake_seq_length_check (1'b1),
       .intake_seq_drop_done    (ctrl_chan_active),
+      .intake_seq_nr_check     (head_header),
+      .intake_seq_nr_differs   (hold_data[CHAN_HEADER_NR_BIT] != ctrl_chan_nr8),
       .seq_intake_valid        (hold_valid),
       .seq_intake_data         (hold_data),
       .seq_intake_last         (head_last),
@@ -158,6 +169,7 @@ module dsd_input_chan
       .seq_ctrl_newer          (chan_ctrl_newer),
       .seq_ctrl_stale          (chan_ctrl_stale),
       .seq_ctrl_length_error   (chan_ctrl_length_error),
+      .seq_ctrl_nr_mismatch    (chan_ctrl_nr_mismatch),
       .seq_ctrl_ready_owed     (chan_ctrl_ready_owed),
       .seq_ctrl_fresh          (chan_ctrl_fresh),
       .seq_ctrl_take           (chan_ctrl_take),
@@ -179,7 +191,7 @@ module dsd_input_chan
       prb_q    <= '0;
       beat_q   <= '0;
     end else if (write_beat) begin
-      if (beat_q == LAST_BEAT) begin
+      if (beat_q == last_beat) begin
         beat_q <= '0;
         if (prb_q == ctrl_chan_last_prb) begin
           prb_q    <= '0;
@@ -195,13 +207,17 @@ module dsd_input_chan
 
   // Lead counter: beats the job may still send, one fewer per beat taken and
   // one group's beats more (with the next header at a PRB end) per sample group
-  assign lead_step = rx_chan_group_end ? (rx_chan_prb_end ? PRB_STEP : GROUP_STEP) : '0;
+  assign lead_start = ctrl_chan_nr8 ? LEAD_W'(LEAD_START_8) : LEAD_W'(LEAD_START_4);
+  assign group_step = ctrl_chan_nr8 ? LEAD_W'(MAX_RX) : LEAD_W'(RX_PER_BEAT);
+  assign lead_step  = rx_chan_group_end ? group_step + LEAD_W'(rx_chan_prb_end) : '0;
 
+  // The start value is loaded while idle, and the last idle cycle of a job
+  // already sees its NR
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead_q <= LEAD_W'(LEAD_START);
+      lead_q <= LEAD_W'(LEAD_START_4);
     end else if (state == INTAKE_IDLE) begin
-      lead_q <= LEAD_W'(LEAD_START);
+      lead_q <= lead_start;
     end else if (write_beat || rx_chan_group_end) begin
       lead_q <= lead_q + lead_step - LEAD_W'(write_beat);
     end

@@ -1,7 +1,7 @@
 // Group builder of the input buffer
 //
 // We read the channel FIFO in packet order: a header beat sets the PRB's noise
-// and erase bits, three rows wait in flops, and the fourth row sends the group
+// and erase bits, NR - 1 rows wait in flops, and the last row sends the group
 // once the sample intake has written the group's four REs, so that a group
 // with filler samples can be marked. When the channel packet has ended and the
 // FIFO is empty, or after a framing error, or when a time-out has left the
@@ -26,6 +26,7 @@ module dsd_input_group
     input logic [ PRB_W-1:0] ctrl_group_last_prb,
     input logic [       2:0] ctrl_group_nt,
     input logic              ctrl_group_reject,
+    input logic              ctrl_group_nr8,
 
     // Channel intake and FIFO
     input  logic              chan_group_ended,
@@ -51,10 +52,9 @@ module dsd_input_group
 );
 
   localparam int SAT_BIT = 32;
-  localparam int ROWS_HELD = NUM_RX - 1;
-  localparam int ROW_W = $clog2(NUM_RX);
+  localparam int ROWS_HELD = MAX_RX - 1;
+  localparam int ROW_W = $clog2(MAX_RX);
   localparam logic [SUB_W-1:0] LAST_SUB = SUB_W'(GROUPS_PER_PRB - 1);
-  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(NUM_RX - 1);
   localparam logic [RE_COUNT_W-1:0] GROUP_SPAN = RE_COUNT_W'(GROUP_RES);
 
   // Position of the next group and of the next beat within the PRB
@@ -62,6 +62,7 @@ module dsd_input_group
   logic [PRB_W-1:0] prb_q;
   logic [SUB_W-1:0] sub_q;
   logic [ROW_W-1:0] row_q;
+  logic [ROW_W-1:0] last_row_index;
   logic expect_header_q;
   logic groups_complete_q;
   logic fillers_only_q;
@@ -108,9 +109,10 @@ module dsd_input_group
   assign beat_valid = fifo_group_valid && !group_fifo_discard && ctrl_group_active &&
                       !ctrl_group_reject;
 
+  assign last_row_index = ctrl_group_nr8 ? ROW_W'(MAX_RX - 1) : ROW_W'(RX_PER_BEAT - 1);
   assign take_header = beat_valid && expect_header_q;
-  assign take_row = beat_valid && !expect_header_q && (row_q != LAST_ROW);
-  assign last_row = beat_valid && !expect_header_q && (row_q == LAST_ROW);
+  assign take_row = beat_valid && !expect_header_q && (row_q != last_row_index);
+  assign last_row = beat_valid && !expect_header_q && (row_q == last_row_index);
 
   assign can_push = !group_valid_q && ctrl_group_open && samples_known && !groups_complete_q;
   assign push_data = last_row && can_push && !samples_lost;
@@ -189,6 +191,7 @@ module dsd_input_group
   always_comb begin
     group_next.slot   = ctrl_group_slot;
     group_next.last   = final_group;
+    group_next.nr8    = ctrl_group_nr8;
     group_next.symbol = symbol_q;
     group_next.prb    = prb_q;
     group_next.sub    = sub_q;
@@ -200,10 +203,15 @@ module dsd_input_group
       group_next.erase[ERASE_SIGMA0]    = (sigma2_q == '0);
       group_next.erase[ERASE_SATURATED] = saturated_q;
       group_next.erase[ERASE_MISSING]   = samples_missing;
-      for (int r = 0; r < NUM_RX; r++) begin
+      // The last row comes straight from the FIFO, row 3 or row 7
+      for (int r = 0; r < MAX_RX; r++) begin
         for (int l = 0; l < MAX_LAYERS; l++) begin
           if (l < int'(ctrl_group_nt)) begin
-            if (r < ROWS_HELD) begin
+            if (r == RX_PER_BEAT - 1 && !ctrl_group_nr8) begin
+              group_next.h[r][l] = fifo_group_data[32*l+:32];
+            end else if (r >= RX_PER_BEAT && !ctrl_group_nr8) begin
+              group_next.h[r][l] = '0;
+            end else if (r < ROWS_HELD) begin
               group_next.h[r][l] = rows_q[r][32*l+:32];
             end else begin
               group_next.h[r][l] = fifo_group_data[32*l+:32];

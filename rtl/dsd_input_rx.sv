@@ -1,9 +1,11 @@
 // Received-sample stream intake of the input buffer
 //
-// The sequence module holds and judges each beat. Every beat the job takes
-// becomes one rx_t in the y FIFO, and once the input of the job has ended the
-// missing REs are written as zero samples, so the RE count of the job never
-// changes.
+// The sequence module holds and judges each beat. An RE takes one beat at
+// NR = 4 and two at NR = 8, where we keep the first beat in a half register
+// and write the whole RE to the y FIFO with the second. A packet cut between
+// the two beats leaves the half register unused. Once the input of the job
+// has ended the missing REs are written as zero samples, so the RE count of
+// the job never changes.
 module dsd_input_rx
   import dsd_pkg::*;
 #(
@@ -33,12 +35,14 @@ module dsd_input_rx
     input logic [ SYM_W-1:0] ctrl_rx_last_symbol,
     input logic [ PRB_W-1:0] ctrl_rx_last_prb,
     input logic              ctrl_rx_reject,
+    input logic              ctrl_rx_nr8,
 
     // Job events
     output logic rx_ctrl_started,
     output logic rx_ctrl_newer,
     output logic rx_ctrl_stale,
     output logic rx_ctrl_length_error,
+    output logic rx_ctrl_nr_mismatch,
     output logic rx_ctrl_done,
     output logic rx_ctrl_idle,
 
@@ -80,15 +84,24 @@ module dsd_input_rx
   localparam int GROUP_RE_W = $clog2(GROUP_RES);
   localparam logic [GROUP_RE_W-1:0] LAST_GROUP_RE = GROUP_RE_W'(GROUP_RES - 1);
 
-  // Held beat: the sequence number above the samples
-  localparam int HELD_W = SEQ_W + AXIS_W;
+  // Held beat: the NR bit and the sequence number above the samples
+  localparam int HELD_W = 1 + SEQ_W + AXIS_W;
+  localparam int HELD_NR_BIT = SEQ_W + AXIS_W;
 
   intake_state_e state;
   logic [HELD_W-1:0] hold_data;
   logic can_push;
+  logic can_take;
+  logic take_beat;
   logic push_data;
   logic push_filler;
   logic push_any;
+
+  // First beat of an RE at NR = 8
+  logic second_q;
+  logic half_drop;
+  logic re_beat_last;
+  logic [AXIS_W-1:0] half_q;
 
   // Position of the next RE
   logic [SYM_W-1:0] symbol_q;
@@ -103,6 +116,8 @@ module dsd_input_rx
   assign final_re = (symbol_q == ctrl_rx_last_symbol) && (prb_q == ctrl_rx_last_prb) &&
                     (re_q == LAST_RE);
   assign can_push = ctrl_rx_reject || fifo_rx_ready;
+  assign re_beat_last = !ctrl_rx_nr8 || second_q;
+  assign can_take = can_push || !re_beat_last;
 
   // Framing and sequence. Samples drain only during a flush.
   dsd_input_seq #(
@@ -110,51 +125,76 @@ module dsd_input_rx
       .SEQ_LSB     (AXIS_W),
       .DROP_BY_BEAT(1'b0)
   ) u_seq (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .s_axis_tvalid           (s_axis_rx_tvalid),
-      .s_axis_tready           (s_axis_rx_tready),
-      .s_axis_data             ({s_axis_rx_tuser[USER_SEQ_LSB+:SEQ_W], s_axis_rx_tdata}),
-      .s_axis_tlast            (s_axis_rx_tlast),
-      .s_axis_start            (s_axis_rx_tuser[USER_START]),
-      .ctrl_seq_run            (ctrl_rx_run),
-      .ctrl_seq_active         (ctrl_rx_active),
-      .ctrl_seq_finish         (ctrl_rx_finish),
-      .ctrl_seq_flush          (ctrl_rx_flush),
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_rx_tvalid),
+      .s_axis_tready(s_axis_rx_tready),
+      .s_axis_data({
+        s_axis_rx_tuser[RX_TUSER_NR_BIT], s_axis_rx_tuser[USER_SEQ_LSB+:SEQ_W], s_axis_rx_tdata
+      }),
+      .s_axis_tlast(s_axis_rx_tlast),
+      .s_axis_start(s_axis_rx_tuser[USER_START]),
+      .ctrl_seq_run(ctrl_rx_run),
+      .ctrl_seq_active(ctrl_rx_active),
+      .ctrl_seq_finish(ctrl_rx_finish),
+      .ctrl_seq_flush(ctrl_rx_flush),
       .ctrl_seq_abandon_framing(ctrl_rx_abandon_framing),
       .ctrl_seq_abandon_timeout(ctrl_rx_abandon_timeout),
-      .ctrl_seq_discard        (ctrl_rx_discard),
-      .ctrl_seq_drop           (ctrl_rx_drop),
-      .ctrl_seq_number         (ctrl_rx_seq),
-      .ctrl_seq_plain          (1'b0),
-      .ctrl_seq_plain_ended    (1'b0),
-      .ctrl_seq_plain_wait     (1'b0),
-      .intake_seq_room         (1'b1),
-      .intake_seq_misplaced    (1'b0),
-      .intake_seq_final        (final_re),
-      .intake_seq_can_take     (can_push),
-      .intake_seq_length_check (1'b1),
-      .intake_seq_drop_done    (1'b0),
-      .seq_intake_valid        (rx_ctrl_held),
-      .seq_intake_data         (hold_data),
-      .seq_intake_last         (),
-      .seq_intake_pop          (rx_ctrl_pop),
-      .seq_intake_take         (push_data),
-      .seq_intake_state        (state),
-      .seq_intake_state_next   (),
-      .seq_ctrl_started        (rx_ctrl_started),
-      .seq_ctrl_newer          (rx_ctrl_newer),
-      .seq_ctrl_stale          (rx_ctrl_stale),
-      .seq_ctrl_length_error   (rx_ctrl_length_error),
-      .seq_ctrl_ready_owed     (rx_ctrl_ready_owed),
-      .seq_ctrl_fresh          (rx_ctrl_fresh),
-      .seq_ctrl_take           (rx_ctrl_take),
-      .seq_drain_packet        (rx_drain_packet),
-      .seq_drain_packet_last   (rx_drain_packet_last),
-      .seq_drain_own_start     (rx_drain_own_start),
-      .seq_drain_drop          (rx_drain_drop),
-      .seq_drain_ending        (rx_drain_ending)
+      .ctrl_seq_discard(ctrl_rx_discard),
+      .ctrl_seq_drop(ctrl_rx_drop),
+      .ctrl_seq_number(ctrl_rx_seq),
+      .ctrl_seq_plain(1'b0),
+      .ctrl_seq_plain_ended(1'b0),
+      .ctrl_seq_plain_wait(1'b0),
+      .intake_seq_room(1'b1),
+      .intake_seq_misplaced(1'b0),
+      .intake_seq_final(final_re && re_beat_last),
+      .intake_seq_can_take(can_take),
+      .intake_seq_length_check(1'b1),
+      .intake_seq_drop_done(1'b0),
+      .intake_seq_nr_check(1'b1),
+      .intake_seq_nr_differs(hold_data[HELD_NR_BIT] != ctrl_rx_nr8),
+      .seq_intake_valid(rx_ctrl_held),
+      .seq_intake_data(hold_data),
+      .seq_intake_last(),
+      .seq_intake_pop(rx_ctrl_pop),
+      .seq_intake_take(take_beat),
+      .seq_intake_state(state),
+      .seq_intake_state_next(),
+      .seq_ctrl_started(rx_ctrl_started),
+      .seq_ctrl_newer(rx_ctrl_newer),
+      .seq_ctrl_stale(rx_ctrl_stale),
+      .seq_ctrl_length_error(rx_ctrl_length_error),
+      .seq_ctrl_nr_mismatch(rx_ctrl_nr_mismatch),
+      .seq_ctrl_ready_owed(rx_ctrl_ready_owed),
+      .seq_ctrl_fresh(rx_ctrl_fresh),
+      .seq_ctrl_take(rx_ctrl_take),
+      .seq_drain_packet(rx_drain_packet),
+      .seq_drain_packet_last(rx_drain_packet_last),
+      .seq_drain_own_start(rx_drain_own_start),
+      .seq_drain_drop(rx_drain_drop),
+      .seq_drain_ending(rx_drain_ending)
   );
+
+  // RE assembly. The half register is only ever read with the second beat
+  // that follows it in the same packet.
+  assign push_data = take_beat && re_beat_last;
+
+  assign half_drop = (state == INTAKE_IDLE) || (state == INTAKE_DONE) || (state == INTAKE_DROP);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      second_q <= 1'b0;
+    end else if (half_drop || (take_beat && ctrl_rx_nr8)) begin
+      second_q <= !half_drop && !second_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_beat && ctrl_rx_nr8 && !second_q) begin
+      half_q <= hold_data[AXIS_W-1:0];
+    end
+  end
 
   // Zero fillers once the input has ended
   assign push_filler = ctrl_rx_active && !ctrl_rx_reject && !ctrl_rx_flush && !res_complete_q &&
@@ -225,10 +265,16 @@ module dsd_input_rx
   assign rx_fifo_valid = push_any && !ctrl_rx_reject;
   always_comb begin
     rx_fifo_data.slot = ctrl_rx_slot;
+    rx_fifo_data.nr8 = ctrl_rx_nr8;
     rx_fifo_data.y = '0;
     if (push_data) begin
-      for (int r = 0; r < NUM_RX; r++) begin
-        rx_fifo_data.y[r] = hold_data[32*r+:32];
+      for (int r = 0; r < RX_PER_BEAT; r++) begin
+        if (ctrl_rx_nr8) begin
+          rx_fifo_data.y[r] = half_q[32*r+:32];
+          rx_fifo_data.y[RX_PER_BEAT+r] = hold_data[32*r+:32];
+        end else begin
+          rx_fifo_data.y[r] = hold_data[32*r+:32];
+        end
       end
     end
   end

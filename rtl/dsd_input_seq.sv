@@ -7,6 +7,7 @@
 // written, and we run the framing state, the time-out view and the drain
 // allowance events. A plain job on the a-priori stream owns no packet, so it
 // takes no start beat and holds one of the window without a framing error.
+// The job's own start beat is also checked for the sender's antenna count.
 module dsd_input_seq
   import dsd_pkg::*;
 #(
@@ -50,6 +51,8 @@ module dsd_input_seq
     input logic intake_seq_can_take,
     input logic intake_seq_length_check,
     input logic intake_seq_drop_done,
+    input logic intake_seq_nr_check,
+    input logic intake_seq_nr_differs,
 
     // Held beat and its decision
     output logic                       seq_intake_valid,
@@ -65,6 +68,7 @@ module dsd_input_seq
     output logic seq_ctrl_newer,
     output logic seq_ctrl_stale,
     output logic seq_ctrl_length_error,
+    output logic seq_ctrl_nr_mismatch,
 
     // Time-out view of the previous cycle
     output logic seq_ctrl_ready_owed,
@@ -109,6 +113,7 @@ module dsd_input_seq
   logic head_last;
   logic take;
   logic own_start;
+  logic nr_mismatch;
   logic newer;
   logic length_error;
 
@@ -160,7 +165,11 @@ module dsd_input_seq
             end else if (intake_seq_can_take) begin
               hold_pop = 1'b1;
               take = 1'b1;
-              if (intake_seq_final) begin
+              if (intake_seq_nr_check && intake_seq_nr_differs) begin
+                // A start beat for the other NR is the last beat the job takes on this
+                // stream, and its TLAST makes no short packet
+                state_next = INTAKE_DONE;
+              end else if (intake_seq_final) begin
                 state_next = head_last ? INTAKE_DONE : INTAKE_EXTRA;
               end else begin
                 state_next   = head_last ? INTAKE_DONE : INTAKE_BODY;
@@ -330,6 +339,7 @@ module dsd_input_seq
   end
 
   assign own_start = judging && hold_pop && head_start && seq_equal && !ctrl_seq_plain;
+  assign nr_mismatch = own_start && intake_seq_nr_check && intake_seq_nr_differs && !ctrl_seq_flush;
 
   // Held beat to the intake
   assign seq_intake_valid = hold_valid_q;
@@ -344,6 +354,7 @@ module dsd_input_seq
   assign seq_ctrl_started = started_q;
   assign seq_ctrl_newer = newer;
   assign seq_ctrl_length_error = length_error;
+  assign seq_ctrl_nr_mismatch = nr_mismatch;
   assign seq_ctrl_stale = hold_pop && head_start &&
                           (judging ? !seq_equal || ctrl_seq_plain : state_q == INTAKE_DONE);
 

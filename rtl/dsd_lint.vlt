@@ -5,3 +5,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/dsd_*pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/dsd_input_apri.sv" -match "*s_axis_apri_tkeep*"
 // Each intake reads only the parts of the sequence module's view that it needs
 lint_off -rule PINCONNECTEMPTY -file "*rtl/dsd_input_*.sv" -match "*seq_intake_*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/dsd_input_apri.sv" -match "*seq_ctrl_nr_mismatch*"

@@ -33,6 +33,7 @@ module dsd_input_buf_checker
     input logic                      group_push,
     input logic                      group_push_last,
     input logic                      rx_push,
+    input logic                      inbuf_rx_nr8,
     input logic                      chan_draining,
     input logic                      rx_draining,
     input logic                      run,
@@ -91,11 +92,17 @@ module dsd_input_buf_checker
     input logic                      chan_add,
     input logic                      rx_add,
     input logic   [     DRAIN_W-1:0] chan_allowance,
-    input logic   [     DRAIN_W-1:0] rx_allowance
+    input logic   [     DRAIN_W-1:0] rx_allowance,
+    input logic                      nr8,
+    input logic                      nr_mismatch,
+    input logic                      framed,
+    input logic                      rx_take,
+    input logic                      rx_second
 );
 
   localparam int COUNT_W = 20;
-  localparam int LEAD_START = 2 * BEATS_PER_PRB + NUM_RX + 1;
+  localparam int PRB_BEATS_4 = 1 + MATRICES_PER_PRB * RX_PER_BEAT;
+  localparam int PRB_BEATS_8 = 1 + MATRICES_PER_PRB * MAX_RX;
 
   logic [COUNT_W-1:0] groups_q;
   logic [COUNT_W-1:0] res_q;
@@ -108,14 +115,46 @@ module dsd_input_buf_checker
 
   assign groups_expected = COUNT_W'((32'(last_symbol) + 1) * (32'(last_prb) + 1) * GROUPS_PER_PRB);
 
-  // Channel lead of the interface chapter: with r samples of the job counted,
-  // the job's channel beats up to 13 * (g / 3) + 4 * (g % 3) + 31, g = r / 4
-  function automatic logic [COUNT_W-1:0] lead_limit(input logic [COUNT_W-1:0] samples);
+  // Channel lead of the interface chapter: with r REs of the job counted and
+  // g = r / 4, the job's channel beats up to 13 * (g / 3) + 4 * (g % 3) + 31 at
+  // NR = 4 and 25 * (g / 3) + 8 * (g % 3) + 34 at NR = 8
+  function automatic logic [COUNT_W-1:0] lead_limit(input logic [COUNT_W-1:0] samples,
+                                                    input logic eight);
     int group;
     group = int'(samples) / GROUP_RES;
-    return COUNT_W'(BEATS_PER_PRB * (group / GROUPS_PER_PRB) +
-                    NUM_RX * (group % GROUPS_PER_PRB) + LEAD_START);
+    if (eight) begin
+      return COUNT_W'(PRB_BEATS_8 * (group / GROUPS_PER_PRB) + MAX_RX * (group % GROUPS_PER_PRB) +
+                      34);
+    end
+    return COUNT_W'(PRB_BEATS_4 * (group / GROUPS_PER_PRB) +
+                    RX_PER_BEAT * (group % GROUPS_PER_PRB) + 31);
   endfunction
+
+  // Beats the job has placed and REs it has written, for the lead
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_placed_q <= '0;
+      samples_q     <= '0;
+    end else if (accept) begin
+      chan_placed_q <= '0;
+      samples_q     <= '0;
+    end else begin
+      chan_placed_q <= chan_placed_q + COUNT_W'(chan_place_beat);
+      samples_q     <= samples_q + COUNT_W'(rx_push);
+    end
+  end
+
+  assign chan_taken_next   = chan_placed_q + 1'b1;
+  assign chan_lead_limit   = lead_limit(samples_q, nr8);
+  assign chan_lead_applies = active && !jp_flush && !reject && !rx_ended && chan_place_beat;
+
+  assert_chan_within_lead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_lead_applies |-> chan_taken_next <= chan_lead_limit)
+  else
+    $error(
+        "dsd_input_buf: channel beat %0d placed with %0d REs counted", chan_taken_next, samples_q
+    );
 
   // The reset checks start at the second edge, because flops behind a reset
   // synchronizer that starts low in a random initial state see no falling edge
@@ -240,6 +279,50 @@ module dsd_input_buf_checker
       active && !jp_flush && timeout_expire |-> ##[1:4] !chan_owing && !rx_owing)
   else $error("dsd_input_buf: job %h still takes input 4 cycles after its time-out", seq);
 
+  // A start beat for the other NR ends the job as a framing error does, and
+  // its groups leave only as erasures
+  assert_nr_mismatch_erases :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !jp_flush && nr_mismatch |=> framed)
+  else $error("dsd_input_buf: job %h not erased after an NR mismatch", seq);
+
+  assert_nr_mismatch_ends_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !jp_flush && nr_mismatch |-> ##2 !chan_owing && !rx_owing)
+  else $error("dsd_input_buf: job %h still takes input after an NR mismatch", seq);
+
+  // Records carry the job's NR, and the antennas past NR are zero
+  assert_group_rows_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inbuf_qr_valid && !inbuf_qr_group.nr8 |-> inbuf_qr_group.h[MAX_RX-1:RX_PER_BEAT] == '0)
+  else $error("dsd_input_buf: NR = 4 group with rows past 3");
+
+  assert_rx_antennas_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inbuf_rot_valid && !inbuf_rot_rx.nr8 |-> inbuf_rot_rx.y[MAX_RX-1:RX_PER_BEAT] == '0)
+  else $error("dsd_input_buf: NR = 4 sample with antennas past 3");
+
+  assert_group_nr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_push && active |=> inbuf_qr_group.nr8 == $past(
+      nr8
+  ))
+  else $error("dsd_input_buf: group written with the other NR");
+
+  assert_rx_nr :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_push |-> inbuf_rx_nr8 == nr8)
+  else $error("dsd_input_buf: sample written with the other NR");
+
+  // At NR = 8 an RE is written whole with its second beat, and a new packet
+  // starts with a first beat
+  assert_rx_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_take && nr8 && !rx_second |-> !rx_push)
+  else $error("dsd_input_buf: first beat of an RE written alone");
+
+  assert_rx_half_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_idle |=> !rx_second)
+  else $error("dsd_input_buf: half RE kept past the end of a job");
+
   // A job is abandoned only once both intakes have left their idle state
   assert_abandon_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -347,6 +430,7 @@ bind dsd_input_buf dsd_input_buf_checker u_input_buf_checker (
     .group_push          (u_group.push_any),
     .group_push_last     (u_group.final_group),
     .rx_push             (rx_fifo_valid && fifo_rx_ready),
+    .inbuf_rx_nr8        (rx_fifo_data.nr8),
     .chan_draining       (u_chan.state == dsd_pkg::INTAKE_DROP),
     .rx_draining         (u_rx.state == dsd_pkg::INTAKE_DROP),
     .run                 (run_q),
@@ -405,5 +489,10 @@ bind dsd_input_buf dsd_input_buf_checker u_input_buf_checker (
     .chan_add            (u_chan_drain.close_q),
     .rx_add              (u_rx_drain.close_q),
     .chan_allowance      (u_chan_drain.allowance_q),
-    .rx_allowance        (u_rx_drain.allowance_q)
+    .rx_allowance        (u_rx_drain.allowance_q),
+    .nr8                 (nr8_q),
+    .nr_mismatch         (nr_mismatch),
+    .framed              (framed_q),
+    .rx_take             (u_rx.take_beat),
+    .rx_second           (u_rx.second_q)
 );

@@ -1,12 +1,11 @@
-// Input buffer unit test: framing, sequence numbers, errors, time-out, lead, flush, release and reset
+// Input buffer unit test at both NR: framing, sequence numbers, errors, time-out, lead, flush, reset
 module tb_input_buf;
   import dsd_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 3000000;
   localparam int PHASE_GUARD = 400000;
 
-  // Stream leads of the interface chapter
-  localparam int CHAN_LEAD_START = 31;
+  // Stream leads of the interface chapter, in REs for the samples
   localparam int SAMPLE_LEAD_DELAY = 2;
   localparam int Y_FIFO_SAMPLES = 256;
   localparam int SAMPLES_HELD = Y_FIFO_SAMPLES + 1;
@@ -56,6 +55,10 @@ module tb_input_buf;
     int prbs;
     int nt;
     bit reject;
+    // The descriptor's NR and the NR bit that the sender puts on each start beat
+    bit nr8;
+    bit chan_nr8;
+    bit rx_nr8;
     int chan_mutation;
     int rx_mutation;
     int chan_at;
@@ -90,6 +93,7 @@ module tb_input_buf;
 
   typedef struct {
     bit newer;
+    bit mismatch;
     bit never;
     bit length_error;
     bit timeout;
@@ -233,6 +237,13 @@ module tb_input_buf;
   logic [SEQ_W-1:0] seq_now;
   int code_seen[8];
 
+  // NR of the jobs that new_job draws: percent at eight antennas, and the NR
+  // of phases whose lead checks assume one NR
+  int nr8_percent;
+  bit phase_nr8;
+  int nr8_groups;
+  int nr8_samples;
+
   // Stale packets counted by the block and by the model, channel at index 1
   int stale_seen[2];
   int stale_expected[2];
@@ -296,13 +307,39 @@ module tb_input_buf;
     return beat;
   endfunction
 
+  // Packet shape at each NR: 1 + 3 NR channel beats per PRB, NR rows per
+  // matrix, NR / 4 sample beats per RE
+  function automatic int prb_beats(input bit nr8);
+    return 1 + MATRICES_PER_PRB * (nr8 ? 8 : 4);
+  endfunction
+
+  function automatic int matrix_rows(input bit nr8);
+    return nr8 ? 8 : 4;
+  endfunction
+
+  function automatic int re_beats(input bit nr8);
+    return nr8 ? 2 : 1;
+  endfunction
+
   // Channel lead: the last channel beat of a job, counted from 1 at the start
-  // beat, that the block takes once it has counted the given number of samples
+  // beat, that the block takes once it has counted the given number of REs, at
+  // the phase's NR
   function automatic int chan_lead_limit(input int samples);
     int group;
     group = samples / GROUP_RES;
-    return BEATS_PER_PRB * (group / GROUPS_PER_PRB) + NUM_RX * (group % GROUPS_PER_PRB) +
-        CHAN_LEAD_START;
+    if (phase_nr8) begin
+      return 25 * (group / 3) + 8 * (group % 3) + 34;
+    end
+    return 13 * (group / 3) + 4 * (group % 3) + 31;
+  endfunction
+
+  function automatic int chan_lead_start();
+    return chan_lead_limit(0);
+  endfunction
+
+  // Sample beats that the block holds with the rotation stalled
+  function automatic int beats_held();
+    return SAMPLES_HELD * re_beats(phase_nr8);
   endfunction
 
   // Samples the block must count before it takes channel beat number beat
@@ -322,17 +359,20 @@ module tb_input_buf;
     return {$urandom, $urandom, $urandom, $urandom};
   endfunction
 
-  // Channel packet: header then three matrices of four rows per PRB and symbol
+  // Channel packet: header then three matrices of NR rows per PRB and symbol.
+  // Headers after the first carry a random NR bit, which the block ignores.
   task automatic build_chan(input job_s job, input logic [SEQ_W-1:0] seq, output beat_s packet[$]);
     int total;
+    int per_prb;
     packet.delete();
-    total = job.symbols * job.prbs * BEATS_PER_PRB;
+    per_prb = prb_beats(job.nr8);
+    total   = job.symbols * job.prbs * per_prb;
     for (int i = 0; i < total; i++) begin
       logic [AXIS_W-1:0] data;
       logic [1:0] user;
       data = random_data();
       user = 2'b00;
-      if (i % BEATS_PER_PRB == 0) begin
+      if (i % per_prb == 0) begin
         user[1] = 1'b1;
         case ($urandom % 6)
           0: data[31:0] = '0;
@@ -342,6 +382,7 @@ module tb_input_buf;
         data[32] = ($urandom % 5 == 0);
         if (i == 0) begin
           data[63:48] = seq;
+          data[CHAN_HEADER_NR_BIT] = job.chan_nr8;
         end
       end
       if (i == 0) begin
@@ -354,20 +395,22 @@ module tb_input_buf;
   task automatic build_rx(input job_s job, input logic [SEQ_W-1:0] seq, output beat_s packet[$]);
     int total;
     packet.delete();
-    total = job.symbols * job.prbs * GROUPS_PER_PRB * GROUP_RES;
+    total = job.symbols * job.prbs * GROUPS_PER_PRB * GROUP_RES * re_beats(job.nr8);
     for (int i = 0; i < total; i++) begin
       logic [RX_TUSER_W-1:0] user;
       user = RX_TUSER_W'($urandom) & ~RX_TUSER_W'(1);
       if (i == 0) begin
-        user = {seq, 1'b1};
+        user = {job.rx_nr8, seq, 1'b1};
       end
       packet.push_back(make_beat(random_data(), i == total - 1, user));
     end
   endtask
 
-  // A short packet of random length with a given sequence number
+  // A short packet of random length with a given sequence number, and the
+  // given NR bit on its start beat (random when negative)
   task automatic build_extra_packet(input bit is_chan, input logic [SEQ_W-1:0] seq,
-                                    output beat_s packet[$], input int length = 0);
+                                    output beat_s packet[$], input int length = 0,
+                                    input int nr8 = -1);
     packet.delete();
     if (length <= 0) begin
       length = 1 + $urandom % 20;
@@ -377,12 +420,16 @@ module tb_input_buf;
       logic [RX_TUSER_W-1:0] user;
       data = random_data();
       if (is_chan) begin
-        user = RX_TUSER_W'({(i % BEATS_PER_PRB) == 0, i == 0});
+        user = RX_TUSER_W'({(i % prb_beats(phase_nr8)) == 0, i == 0});
         if (i == 0) begin
           data[63:48] = seq;
+          if (nr8 >= 0) begin
+            data[CHAN_HEADER_NR_BIT] = nr8[0];
+          end
         end
       end else begin
-        user = (i == 0) ? {seq, 1'b1} : (RX_TUSER_W'($urandom) & ~RX_TUSER_W'(1));
+        user = (i == 0) ? {(nr8 >= 0) ? nr8[0] : 1'($urandom), seq, 1'b1} :
+            (RX_TUSER_W'($urandom) & ~RX_TUSER_W'(1));
       end
       packet.push_back(make_beat(data, i == length - 1, user));
     end
@@ -409,11 +456,15 @@ module tb_input_buf;
     beat_s extra[$];
     logic [SEQ_W-1:0] seq;
     int length;
+    job_s shape;
+    // A sender at the other NR sends its packet at that NR
     seq = job.seq;
+    shape = job;
+    shape.nr8 = is_chan ? job.chan_nr8 : job.rx_nr8;
     if (is_chan) begin
-      build_chan(job, seq, packet);
+      build_chan(shape, seq, packet);
     end else begin
-      build_rx(job, seq, packet);
+      build_rx(shape, seq, packet);
     end
     length = packet.size();
     case (mutation)
@@ -534,7 +585,16 @@ module tb_input_buf;
   endfunction
 
   function automatic logic [SEQ_W-1:0] beat_seq(input bit is_chan, input beat_s beat);
-    return is_chan ? beat.data[63:48] : beat.user[RX_TUSER_W-1:1];
+    return is_chan ? beat.data[63:48] : beat.user[SEQ_W:1];
+  endfunction
+
+  // The sender's NR bit on a start beat; a channel start beat without its
+  // header bit carries none
+  function automatic bit beat_nr_differs(input bit is_chan, input beat_s beat, input bit nr8);
+    if (is_chan) begin
+      return beat.user[1] && beat.data[CHAN_HEADER_NR_BIT] != nr8;
+    end
+    return beat.user[RX_TUSER_NR_BIT] != nr8;
   endfunction
 
   // Model: drop from a beat that is taken anyway up to TLAST or the next start bit
@@ -569,8 +629,14 @@ module tb_input_buf;
     int total;
     int position;
     int index;
+    int per_prb;
+    int rows;
+    int per_re;
     result = '{default: 0};
-    total  = job.symbols * job.prbs * (is_chan ? BEATS_PER_PRB : GROUPS_PER_PRB * GROUP_RES);
+    per_prb = prb_beats(job.nr8);
+    rows = matrix_rows(job.nr8);
+    per_re = re_beats(job.nr8);
+    total = job.symbols * job.prbs * (is_chan ? per_prb : GROUPS_PER_PRB * GROUP_RES * per_re);
 
     // Junk and stale packets ahead of the job's own packet
     forever begin
@@ -623,6 +689,14 @@ module tb_input_buf;
       return result;
     end
 
+    // A start beat for the other NR ends the job there. The rest of its
+    // packet is dropped behind the job, within the drain allowance.
+    if (beat_nr_differs(is_chan, get_beat(is_chan, cursor), job.nr8)) begin
+      result.mismatch = 1;
+      cursor = drop_rest(is_chan, cursor);
+      return result;
+    end
+
     // The job's own packet; a packet left open at the end of the stimulus times out
     position = 0;
     index = cursor;
@@ -655,12 +729,14 @@ module tb_input_buf;
         break;
       end
       if (position < total) begin
-        if (is_chan && (beat.user[1] != (position % BEATS_PER_PRB == 0))) begin
+        if (is_chan && (beat.user[1] != (position % per_prb == 0))) begin
           result.length_error = 1;
           index = drop_rest(is_chan, index);
           break;
         end
-        if (!is_chan || (position % BEATS_PER_PRB != 0 && position % BEATS_PER_PRB % 4 == 0)) begin
+        // A group with its last row, or a whole RE
+        if (is_chan ? (position % per_prb != 0 && position % per_prb % rows == 0) :
+                      (position % per_re == per_re - 1)) begin
           result.records++;
         end
         position++;
@@ -691,9 +767,10 @@ module tb_input_buf;
     int header;
     prb_index = group_index / GROUPS_PER_PRB;
     sub = group_index % GROUPS_PER_PRB;
-    header = start + prb_index * BEATS_PER_PRB;
+    header = start + prb_index * prb_beats(job.nr8);
     group = '0;
     group.slot = SLOT_W'(slot);
+    group.nr8 = job.nr8;
     group.last = (group_index == job.symbols * job.prbs * GROUPS_PER_PRB - 1);
     group.symbol = SYM_W'(prb_index / job.prbs);
     group.prb = PRB_W'(prb_index % job.prbs);
@@ -701,10 +778,10 @@ module tb_input_buf;
     group.sigma2 = chan_beats[header].data[31:0];
     group.erase[ERASE_SIGMA0] = (group.sigma2 == 0);
     group.erase[ERASE_SATURATED] = chan_beats[header].data[32];
-    for (int r = 0; r < NUM_RX; r++) begin
+    for (int r = 0; r < matrix_rows(job.nr8); r++) begin
       for (int l = 0; l < MAX_LAYERS; l++) begin
         if (l < job.nt) begin
-          group.h[r][l] = chan_beats[header+1+4*sub+r].data[32*l+:32];
+          group.h[r][l] = chan_beats[header+1+matrix_rows(job.nr8)*sub+r].data[32*l+:32];
         end
       end
     end
@@ -718,6 +795,7 @@ module tb_input_buf;
     prb_index = group_index / GROUPS_PER_PRB;
     group = '0;
     group.slot = SLOT_W'(slot);
+    group.nr8 = job.nr8;
     group.last = (group_index == job.symbols * job.prbs * GROUPS_PER_PRB - 1);
     group.symbol = SYM_W'(prb_index / job.prbs);
     group.prb = PRB_W'(prb_index % job.prbs);
@@ -748,19 +826,25 @@ module tb_input_buf;
     end
     // A job abandoned on one stream may end before its packet on the other
     // stream has started, and the next job then drops that packet as stale
-    if (chan_result.newer || rx_result.newer || chan_result.timeout || rx_result.timeout) begin
+    if (chan_result.newer || rx_result.newer || chan_result.timeout || rx_result.timeout ||
+        chan_result.mismatch || rx_result.mismatch) begin
       stale_slack[1] += int'(!chan_result.newer && !chan_result.never);
       stale_slack[0] += int'(!rx_result.newer && !rx_result.never);
     end
-    framing = chan_result.newer || rx_result.newer;
+    // Every RE of a job that judged a later job's packet or took a start beat
+    // for the other NR is erased
+    framing = chan_result.newer || rx_result.newer || chan_result.mismatch || rx_result.mismatch;
     timeout = chan_result.timeout || rx_result.timeout;
     done.slot = SLOT_W'(slot);
     done.codes = '0;
     if (chan_result.length_error || rx_result.length_error) begin
       done.codes[STATUS_LENGTH_ERROR] = 1;
     end
-    if (framing) begin
+    if (chan_result.newer || rx_result.newer) begin
       done.codes[STATUS_FRAMING_ERROR] = 1;
+    end
+    if (chan_result.mismatch || rx_result.mismatch) begin
+      done.codes[STATUS_NR_MISMATCH] = 1;
     end
     if (timeout) begin
       done.codes[STATUS_INPUT_TIMEOUT] = 1;
@@ -799,12 +883,15 @@ module tb_input_buf;
       expect_rx_s entry;
       entry.job = job_index;
       entry.data.slot = SLOT_W'(slot);
+      entry.data.nr8 = job.nr8;
       entry.data.y = '0;
       if (framing) begin
         entry.mode = CHECK_SLOT;
       end else begin
         if (!rx_result.never && i < rx_result.records) begin
-          entry.data.y = rx_beats[rx_result.start+i].data;
+          for (int r = 0; r < matrix_rows(job.nr8); r++) begin
+            entry.data.y[r] = rx_beats[rx_result.start+i*re_beats(job.nr8)+r/4].data[32*(r%4)+:32];
+          end
         end
         entry.mode = timeout ? CHECK_PREFIX : CHECK_EXACT;
       end
@@ -855,6 +942,12 @@ module tb_input_buf;
     end
     job.nt = 1 + $urandom % MAX_LAYERS;
     job.reject = 0;
+    job.nr8 = phase_nr8;
+    if (nr8_percent > 0 && nr8_percent < 100) begin
+      job.nr8 = ($urandom % 100) < nr8_percent;
+    end
+    job.chan_nr8 = job.nr8;
+    job.rx_nr8 = job.nr8;
     job.chan_mutation = chan_mutation;
     job.rx_mutation = rx_mutation;
     job.chan_at = $urandom % 10000;
@@ -1049,6 +1142,7 @@ module tb_input_buf;
         jp_cfg[slot].prb_count <= PRB_W'(jobs[job_next].prbs);
         jp_cfg[slot].nt <= 3'(jobs[job_next].nt);
         jp_cfg[slot].reject <= jobs[job_next].reject;
+        jp_cfg[slot].nr8 <= jobs[job_next].nr8;
         jp_cfg[slot].t1 <= T1_W'($urandom);
         jp_cfg[slot].mod <= {MAX_LAYERS{MOD_16QAM}};
         jp_inbuf_valid <= 1'b1;
@@ -1174,6 +1268,7 @@ module tb_input_buf;
     end else begin
       if (inbuf_qr_valid && qr_inbuf_ready) begin
         check_group(inbuf_qr_group);
+        nr8_groups += int'(inbuf_qr_group.nr8);
       end
       qr_inbuf_ready <= !qr_stall && ($urandom % 100 < qr_ready_percent);
     end
@@ -1218,6 +1313,7 @@ module tb_input_buf;
     end else begin
       if (inbuf_rot_valid && rot_inbuf_ready) begin
         check_rx(inbuf_rot_rx);
+        nr8_samples += int'(inbuf_rot_rx.nr8);
       end
       rot_inbuf_ready <= !rot_stall && ($urandom % 100 < rot_ready_percent);
     end
@@ -1233,14 +1329,14 @@ module tb_input_buf;
     entry = expect_rx.pop_front();
     case (entry.mode)
       CHECK_SLOT: begin
-        if (rx.slot != entry.data.slot) begin
-          $error("tb_input_buf: job %0d sample slot %0d, expected %0d", entry.job, rx.slot,
-                 entry.data.slot);
+        if (rx.slot != entry.data.slot || rx.nr8 != entry.data.nr8) begin
+          $error("tb_input_buf: job %0d sample slot %0d NR8 %0d, expected %0d and %0d", entry.job,
+                 rx.slot, rx.nr8, entry.data.slot, entry.data.nr8);
           errors++;
         end
       end
       CHECK_PREFIX: begin
-        if (rx.slot != entry.data.slot) begin
+        if (rx.slot != entry.data.slot || rx.nr8 != entry.data.nr8) begin
           $error("tb_input_buf: job %0d sample slot wrong", entry.job);
           errors++;
         end else if (rx.y == '0) begin
@@ -1270,13 +1366,13 @@ module tb_input_buf;
     expect_rx.delete();
     expect_done.delete();
     chan_sent = 0;
-    rx_sent   = 0;
+    rx_sent = 0;
     chan_wait = -1;
-    rx_wait   = -1;
+    rx_wait = -1;
     chan_leftover = rst_n && s_axis_chan_tvalid;
     rx_leftover = rst_n && s_axis_rx_tvalid;
     chan_seen = 0;
-    rx_seen   = 0;
+    rx_seen = 0;
     chan_taken_at.delete();
     rx_taken_at.delete();
     bound_waits = 0;
@@ -1327,8 +1423,10 @@ module tb_input_buf;
     if (stale_exact) begin
       check_stale(name);
     end
-    $display("tb_input_buf: phase %s passed %0d jobs, %0d and %0d stale, at cycle %0d", name,
-             jobs.size(), stale_seen[1], stale_seen[0], cycle);
+    $display(
+        "tb_input_buf: phase %s at NR %0d (0 mixed) passed %0d jobs, %0d and %0d stale, at cycle %0d",
+        name, (nr8_percent > 0 && nr8_percent < 100) ? 0 : (phase_nr8 ? 8 : 4), jobs.size(),
+        stale_seen[1], stale_seen[0], cycle);
   endtask
 
   // The model starts every phase with no beat held in the block or left with
@@ -1360,11 +1458,11 @@ module tb_input_buf;
   endtask
 
   function automatic int chan_total(input job_s job);
-    return job.symbols * job.prbs * BEATS_PER_PRB;
+    return job.symbols * job.prbs * prb_beats(job.nr8);
   endfunction
 
   function automatic int rx_total(input job_s job);
-    return job.symbols * job.prbs * GROUPS_PER_PRB * GROUP_RES;
+    return job.symbols * job.prbs * GROUPS_PER_PRB * GROUP_RES * re_beats(job.nr8);
   endfunction
 
   // One sender that sends each PRB's channel beats, then that PRB's samples
@@ -1378,9 +1476,9 @@ module tb_input_buf;
       for (int p = 0; p < jobs[j].symbols * jobs[j].prbs; p++) begin
         int rx_first;
         int chan_first;
-        rx_first = rx_start + p * GROUPS_PER_PRB * GROUP_RES;
-        chan_first = chan_start + p * BEATS_PER_PRB;
-        rx_beats[rx_first].need_other = chan_first + BEATS_PER_PRB - 1;
+        rx_first = rx_start + p * GROUPS_PER_PRB * GROUP_RES * re_beats(jobs[j].nr8);
+        chan_first = chan_start + p * prb_beats(jobs[j].nr8);
+        rx_beats[rx_first].need_other = chan_first + prb_beats(jobs[j].nr8) - 1;
         rx_beats[rx_first].need_delay = 1;
         if (chan_first > 0) begin
           chan_beats[chan_first].need_other = (p > 0) ? rx_first - 1 : previous_rx;
@@ -1411,7 +1509,7 @@ module tb_input_buf;
       int samples;
       samples = samples_for_beat(n);
       if (samples > 0) begin
-        chan_beats[chan_start+n-1].need_other = rx_start + samples - 1;
+        chan_beats[chan_start+n-1].need_other = rx_start + samples * re_beats(jobs[j].nr8) - 1;
         chan_beats[chan_start+n-1].need_delay = SAMPLE_LEAD_DELAY;
       end
       chan_beats[chan_start+n-1].no_stall = (n > 1);
@@ -1431,15 +1529,16 @@ module tb_input_buf;
     append_job(j, chan_start, rx_start);
     chan_beats[chan_start].after_job = j;
     for (int n = 2; n <= chan_total(jobs[j]); n++) begin
-      if (n <= CHAN_LEAD_START) begin
+      if (n <= chan_lead_start()) begin
         chan_beats[chan_start+n-1].no_stall = 1;
       end else begin
-        chan_beats[chan_start+n-1].take_after = rx_start + samples_for_beat(n) - 1;
+        chan_beats[chan_start+n-1].take_after =
+            rx_start + samples_for_beat(n) * re_beats(jobs[j].nr8) - 1;
         chan_beats[chan_start+n-1].take_delay = SAMPLE_LEAD_DELAY;
       end
     end
     // The samples start well after the channel reached its lead
-    rx_beats[rx_start].need_other = chan_start + CHAN_LEAD_START - 1;
+    rx_beats[rx_start].need_other = chan_start + chan_lead_start() - 1;
     rx_beats[rx_start].need_delay = 200;
     for (int i = 1; i < rx_total(jobs[j]); i++) begin
       rx_beats[rx_start+i].gap = 8;
@@ -1600,9 +1699,9 @@ module tb_input_buf;
     name = $sformatf("release %0d streams %b", variant, streams);
     clear_phase();
     chan_valid_percent = 100;
-    rx_valid_percent   = 100;
-    qr_ready_percent   = 100;
-    rot_ready_percent  = 100;
+    rx_valid_percent = 100;
+    qr_ready_percent = 100;
+    rot_ready_percent = 100;
     job = new_job(MUT_NONE, MUT_NONE);
     job.symbols = 1;
     job.prbs = 2;
@@ -1644,8 +1743,11 @@ module tb_input_buf;
       @(posedge clk);
       jp_inbuf_discard <= 1'b0;
       repeat (20) @(posedge clk);
-      if ((streams[1] && chan_seen != chan_total(job) + 1) ||
-          (streams[0] && rx_seen != rx_total(job) + 1)) begin
+      if ((streams[1] && chan_seen != chan_total(
+              job
+          ) + 1) || (streams[0] && rx_seen != rx_total(
+              job
+          ) + 1)) begin
         $error("tb_input_buf: %s: beats taken on a discard without a drop", name);
         errors++;
       end
@@ -1793,7 +1895,7 @@ module tb_input_buf;
   // Give the jobs the codes of the packet-level rule, play the phase and
   // check the stream's stale count exactly
   task automatic play_ruled(input string name, input bit is_chan, input packet_ref_s refs[$]);
-    int codes[$];
+    int codes [$];
     int stale;
     packet_rule(refs, jobs[0].seq, jobs.size(), codes, stale);
     foreach (codes[j]) jobs[j].exact_code = codes[j];
@@ -1831,8 +1933,14 @@ module tb_input_buf;
       end
       append_packet(!is_chan, jobs[j], MUT_NONE, 0, j);
     end
-    name = $sformatf("window %s d %0d %s", stream_name(is_chan), ahead,
-                     after ? "after its own" : "before its own");
+    name = $sformatf(
+        "window %s d %0d %s",
+        stream_name(
+            is_chan
+        ),
+        ahead,
+        after ? "after its own" : "before its own"
+    );
     play_ruled(name, is_chan, refs);
   endtask
 
@@ -1854,7 +1962,9 @@ module tb_input_buf;
       start = stream_size(is_chan);
       append_packet(is_chan, jobs[j], MUT_NONE, 0, j);
       if (j == 0) begin
-        while (stream_size(is_chan) > start + 5) begin
+        while (stream_size(
+            is_chan
+        ) > start + 5) begin
           if (is_chan) void'(chan_beats.pop_back());
           else void'(rx_beats.pop_back());
         end
@@ -1964,44 +2074,364 @@ module tb_input_buf;
     return 1 + $urandom % (MUT_JUNK_BEFORE);
   endfunction
 
-  initial begin
-    if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
+  // Eight receive antennas
+
+  // A job whose packet on one stream is cut between the two beats of an RE:
+  // kind 0 by TLAST on a first beat, 1 by a start bit on a second beat, 2 by a
+  // time-out before a second beat. Every RE before the cut is whole and the
+  // next job is exact.
+  task automatic half_cut_phase(input int kind);
+    job_s job;
+    clear_phase();
+    timeout_value = 300;
+    regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
+    for (int j = 0; j < 6; j++) begin
+      job = new_job(
+          MUT_NONE,
+          (j % 2 == 1) ? MUT_NONE :
+                    (kind == 0) ? MUT_SHORT : (kind == 1) ? MUT_START_INSIDE : MUT_GAP
+      );
+      job.symbols = 1;
+      job.prbs = 1 + $urandom % 3;
+      // Even offsets put the cut on an RE's first beat or before its second
+      job.rx_at = 2 * ($urandom % 11);
+      job.gap = timeout_value + 200;
+      job.exact_code = (j % 2 == 1) ? STATUS_OK :
+          (kind == 2) ? STATUS_INPUT_TIMEOUT : STATUS_LENGTH_ERROR;
+      jobs.push_back(job);
     end
-    void'($urandom(seed));
-    errors = 0;
-    monitor_cycle = 0;
-    jp_cfg = '0;
-    jp_flush = 1'b0;
-    jp_inbuf_discard = 1'b0;
-    jp_inbuf_drop = 1'b0;
-    stale_total = 0;
-    drop_stalls = 0;
-    jp_inbuf_slot = '0;
-    drivers_on = 0;
-    flushing = 0;
-    qr_stall = 0;
-    rot_stall = 0;
-    chan_valid_percent = 100;
-    rx_valid_percent = 100;
-    qr_ready_percent = 100;
-    rot_ready_percent = 100;
+    run_phase($sformatf("cut between an RE's beats, kind %0d", kind));
     timeout_value = 2000;
     regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
-    seq_now = 16'hfff0;
-    s_axis_chan_tdata = '0;
-    s_axis_chan_tlast = 1'b0;
-    s_axis_chan_tuser = '0;
-    s_axis_rx_tdata = '0;
-    s_axis_rx_tlast = 1'b0;
-    s_axis_rx_tuser = '0;
-    clear_phase();
-    // An explicit falling edge, so that reset acts from any initial state
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+  endtask
 
+  // An abort (variant 0) or a reset (variant 1) while the intake holds the
+  // first beat of an RE, then fresh jobs that must be exact
+  task automatic half_stop_phase(input int variant);
+    int guard;
+    int old_jobs;
+    string name;
+    name = (variant == 0) ? "abort between an RE's beats" : "reset between an RE's beats";
+    clear_phase();
+    chan_valid_percent = 100;
+    rx_valid_percent   = 100;
+    qr_ready_percent   = 100;
+    rot_ready_percent  = 100;
+    for (int j = 0; j < 2; j++) begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = 1;
+      job.prbs = 4;
+      jobs.push_back(job);
+    end
+    build_phase();
+    // The sender pauses before the second beat of RE 4
+    rx_beats[9].gap = 300;
+    model_phase();
+    drivers_on = 1;
+    guard = 0;
+    while (rx_seen < 9) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 5000) begin
+        $fatal(1, "tb_input_buf: %s never reached RE 4", name);
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (dut.u_rx.second_q !== 1'b1 || rx_seen != 9) begin
+      $error("tb_input_buf: %s: no half RE held before the stop", name);
+      errors++;
+    end
+    if (variant == 1) begin
+      do_reset(2);
+      if (dut.u_rx.second_q !== 1'b0) begin
+        $error("tb_input_buf: %s: half RE kept through the reset", name);
+        errors++;
+      end
+      for (int j = 0; j < 3; j++) begin
+        job_s job;
+        job = new_job(MUT_NONE, MUT_NONE);
+        job.exact_code = STATUS_OK;
+        jobs.push_back(job);
+      end
+      run_phase(name);
+      return;
+    end
+    jp_flush <= 1'b1;
+    flushing = 1;
+    @(posedge clk);
+    expect_groups.delete();
+    expect_rx.delete();
+    expect_done.delete();
+    old_jobs = jobs.size();
+    job_next = 1 << 30;
+    for (int j = 0; j < 3; j++) begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+    end
+    for (int j = old_jobs; j < jobs.size(); j++) begin
+      append_packet(1, jobs[j], MUT_NONE, 0, j);
+      append_packet(0, jobs[j], MUT_NONE, 0, j);
+    end
+    guard = 0;
+    repeat (3) @(posedge clk);
+    while (!inbuf_idle) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 50000) begin
+        $fatal(1, "tb_input_buf: flush never went idle");
+      end
+    end
+    if (dut.u_rx.second_q !== 1'b0) begin
+      $error("tb_input_buf: %s: half RE kept through the abort", name);
+      errors++;
+    end
+    jp_flush <= 1'b0;
+    @(posedge clk);
+    flushing = 0;
+    model_chan_cursor = 0;
+    model_rx_cursor = 0;
+    for (int j = old_jobs; j < jobs.size(); j++) begin
+      model_job(j);
+    end
+    check_leftover(name);
+    jobs_done = old_jobs;
+    job_next = old_jobs;
+    guard = 0;
+    while (jobs_done < jobs.size() || expect_groups.size() != 0 || expect_rx.size() != 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > PHASE_GUARD) begin
+        $fatal(1, "tb_input_buf: jobs after the abort stuck");
+      end
+    end
+    $display("tb_input_buf: phase %s passed at cycle %0d", name, cycle);
+  endtask
+
+  // Jobs whose sender uses the other NR on the channel stream (bit 1), the
+  // sample stream (bit 0) or both, in both directions, each followed by a
+  // clean job. The other stream leads by a random amount, so the mismatch is
+  // found before, while or after that stream's packet has started.
+  task automatic mismatch_phase(input bit with_errors);
+    clear_phase();
+    chan_valid_percent = with_errors ? 70 : 100;
+    rx_valid_percent   = with_errors ? 70 : 100;
+    qr_ready_percent   = with_errors ? 50 : 100;
+    rot_ready_percent  = with_errors ? 50 : 100;
+    for (int round = 0; round < 2; round++) begin
+      for (int nr8 = 0; nr8 < 2; nr8++) begin
+        for (int streams = 1; streams < 4; streams++) begin
+          job_s job;
+          job = new_job(MUT_NONE, MUT_NONE);
+          job.nr8 = nr8;
+          job.chan_nr8 = job.nr8 ^ streams[1];
+          job.rx_nr8 = job.nr8 ^ streams[0];
+          job.lead = $urandom % 60;
+          job.lead_chan = $urandom % 2;
+          if (!with_errors) begin
+            job.exact_code = STATUS_NR_MISMATCH;
+          end else if ($urandom % 2 == 0) begin
+            // A short packet on the matched stream, which the mismatch may beat
+            if (streams == 1) job.chan_mutation = MUT_SHORT;
+            if (streams == 2) job.rx_mutation = MUT_SHORT;
+          end
+          job.reject = with_errors && ($urandom % 4 == 0);
+          jobs.push_back(job);
+          job = new_job(MUT_NONE, MUT_NONE);
+          job.exact_code = with_errors ? -1 : STATUS_OK;
+          jobs.push_back(job);
+        end
+      end
+    end
+    run_phase(with_errors ? "NR mismatches with other errors" : "NR mismatches");
+  endtask
+
+  // The chapter's example: job A at NR = 4 with one symbol of two PRBs gets
+  // both packets at NR = 8. The channel start beat ends it, its sample packet
+  // comes later and is stale for job B, and the allowances grow by the beats
+  // still missing at A's own NR.
+  task automatic mismatch_example(input bit chan_first);
+    int chan_start;
+    int rx_start;
+    clear_phase();
+    chan_valid_percent = 100;
+    rx_valid_percent   = 100;
+    qr_ready_percent   = 100;
+    rot_ready_percent  = 100;
+    for (int j = 0; j < 2; j++) begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.nr8 = 0;
+      job.chan_nr8 = (j == 0);
+      job.rx_nr8 = (j == 0);
+      job.symbols = 1;
+      job.prbs = 2 - j;
+      job.exact_code = (j == 0) ? STATUS_NR_MISMATCH : STATUS_OK;
+      jobs.push_back(job);
+    end
+    append_job(0, chan_start, rx_start);
+    if (chan_first) begin
+      rx_beats[rx_start].after_job = 1;
+    end else begin
+      chan_beats[chan_start].after_job = 1;
+    end
+    append_job(1, chan_start, rx_start);
+    allowance_expect_chan[0] = chan_first ? 26 - 1 : 26;
+    allowance_expect_rx[0]   = chan_first ? 24 : 24 - 1;
+    play_phase($sformatf("NR mismatch example, %s first", chan_first ? "channel" : "samples"));
+    if (stale_seen[1] != int'(!chan_first) || stale_seen[0] != int'(chan_first) ||
+        allowance_checks < 2) begin
+      $error("tb_input_buf: mismatch example counted %0d and %0d stale, %0d allowances checked",
+             stale_seen[1], stale_seen[0], allowance_checks);
+      errors++;
+    end
+  endtask
+
+  // Job 0 loses its packet on one stream, and job 1's packet on it, held by
+  // job 0, was sent at the other NR: job 0 ends as FRAMING_ERROR and job 1,
+  // which checks the held beat, as NR_MISMATCH. Job 2 is clean.
+  task automatic held_mismatch_phase(input bit is_chan);
+    clear_phase();
+    for (int j = 0; j < 3; j++) begin
+      job_s job;
+      job = new_job((is_chan && j == 0) ? MUT_LOST : MUT_NONE,
+                    (!is_chan && j == 0) ? MUT_LOST : MUT_NONE);
+      job.nr8 = $urandom % 2;
+      job.chan_nr8 = job.nr8 ^ (is_chan && j == 1);
+      job.rx_nr8 = job.nr8 ^ (!is_chan && j == 1);
+      job.symbols = 1;
+      job.prbs = 2;
+      job.exact_code = (j == 0) ? STATUS_FRAMING_ERROR : (j == 1) ? STATUS_NR_MISMATCH : STATUS_OK;
+      jobs.push_back(job);
+    end
+    run_phase($sformatf("held %s beat at the other NR", stream_name(is_chan)));
+  endtask
+
+  // Drain allowance with a time-out between an RE's two beats: the discarded
+  // first beat counts as taken. A job of 14 symbols of 273 PRBs checks the
+  // 17-bit counts (91,728 sample beats), and a rejected job drains at NR = 8
+  // as codes 2 and 3 do.
+  task automatic nr8_tail_phase(input int symbols, input int prbs, input int taken,
+                                input bit reject);
+    job_s job;
+    clear_phase();
+    timeout_value = 300;
+    regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
+    job = new_job(MUT_NONE, MUT_GAP);
+    job.nr8 = 1;
+    job.chan_nr8 = 1;
+    job.rx_nr8 = 1;
+    job.reject = reject;
+    job.symbols = symbols;
+    job.prbs = prbs;
+    job.rx_at = taken - 1;
+    job.gap = timeout_value + 100;
+    job.exact_code = STATUS_INPUT_TIMEOUT;
+    jobs.push_back(job);
+    job = new_job(MUT_NONE, MUT_NONE);
+    job.symbols = 1;
+    job.prbs = 2;
+    job.exact_code = STATUS_OK;
+    jobs.push_back(job);
+    build_phase();
+    allowance_expect_rx[0] = rx_total(jobs[0]) - taken;
+    fork
+      play_phase($sformatf(
+                 "late tail at NR 8, %0d x %0d%s", symbols, prbs, reject ? " rejected" : ""));
+      begin
+        while (dut.timeout_expire !== 1'b1) @(posedge clk);
+        allowance_expect_chan[0] = chan_total(jobs[0]) - chan_seen;
+      end
+    join
+    if (allowance_checks < 2) begin
+      $error("tb_input_buf: late tail at NR 8 checked %0d allowances", allowance_checks);
+      errors++;
+    end
+    timeout_value = 2000;
+    regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
+  endtask
+
+  task automatic nr8_suite();
+    do_reset(3);
+
+    // Jobs of both NR mixed, clean and with every error kind
+    nr8_percent = 50;
+    timeout_value = 4000;
+    regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
+    for (int round = 0; round < 3; round++) begin
+      clear_phase();
+      chan_valid_percent = 30 + $urandom % 71;
+      rx_valid_percent   = 30 + $urandom % 71;
+      qr_ready_percent   = 20 + $urandom % 81;
+      rot_ready_percent  = 20 + $urandom % 81;
+      for (int j = 0; j < 30; j++) begin
+        job_s job;
+        job = new_job((round == 0) ? MUT_NONE : pick_mutation(),
+                      (round == 0) ? MUT_NONE : pick_mutation());
+        job.reject = (round > 0) && ($urandom % 6 == 0);
+        job.lead = ($urandom % 3 == 0) ? $urandom % 100 : 0;
+        if (job.chan_mutation == MUT_LOST || job.rx_mutation == MUT_LOST) begin
+          job.stale_age = 1 + $urandom % 32768;
+        end
+        jobs.push_back(job);
+      end
+      jobs.push_back(new_job(MUT_NONE, MUT_NONE));
+      run_phase("both NR mixed");
+    end
+
+    // NR mismatches on each stream and on both
+    mismatch_phase(0);
+    mismatch_phase(1);
+    nr8_percent = 0;
+    for (int first = 0; first < 2; first++) begin
+      mismatch_example(first == 1);
+    end
+    nr8_percent = 50;
+    held_mismatch_phase(1);
+    held_mismatch_phase(0);
+
+    // Cuts between the two beats of an RE
+    nr8_percent = 0;
+    phase_nr8   = 1;
+    for (int kind = 0; kind < 3; kind++) begin
+      half_cut_phase(kind);
+    end
+    half_stop_phase(0);
+    half_stop_phase(1);
+    nr8_tail_phase(2, 20, 39, 0);
+    nr8_tail_phase(2, 273, 1000, 1);
+
+    // The largest job at NR = 8, whole, and cut by a time-out with an
+    // allowance past 16 bits
+    clear_phase();
+    begin
+      job_s job;
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.symbols = SYMBOLS_PER_SLOT;
+      job.prbs = MAX_PRBS;
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+      job = new_job(MUT_NONE, MUT_NONE);
+      job.exact_code = STATUS_OK;
+      jobs.push_back(job);
+    end
+    chan_valid_percent = 100;
+    rx_valid_percent   = 100;
+    qr_ready_percent   = 100;
+    rot_ready_percent  = 100;
+    run_phase("largest job at NR 8");
+    nr8_tail_phase(SYMBOLS_PER_SLOT, MAX_PRBS, 1001, 0);
+    phase_nr8 = 0;
+  endtask
+
+  // Every phase of the suite, at the NR that phase_nr8 gives
+  task automatic run_suite();
+    do_reset(3);
+    // Stale packets twice as long at NR = 8 must not time out the job that drops them
+    timeout_value = phase_nr8 ? 4000 : 2000;
+    regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
     // Clean jobs at full rate, either stream leading, a beat in the first cycle
     clear_phase();
     for (int j = 0; j < 12; j++) begin
@@ -2161,8 +2591,8 @@ module tb_input_buf;
     clear_phase();
     begin
       job_s job;
-      int chan_start;
-      int rx_start;
+      int   chan_start;
+      int   rx_start;
       job = new_job(MUT_NONE, MUT_GAP);
       job.symbols = 2;
       job.prbs = 20;
@@ -2251,7 +2681,7 @@ module tb_input_buf;
       run_phase("both streams held");
       begin
         repeat (1200) @(posedge clk);
-        if (rx_seen != SAMPLES_HELD || s_axis_chan_tready || s_axis_rx_tready) begin
+        if (rx_seen != beats_held() || s_axis_chan_tready || s_axis_rx_tready) begin
           $error("tb_input_buf: both streams held: %0d samples taken, READY %b%b", rx_seen,
                  s_axis_chan_tready, s_axis_rx_tready);
           errors++;
@@ -2371,7 +2801,7 @@ module tb_input_buf;
       job.symbols = (kind == 3) ? 1 : 2;
       job.prbs = (kind == 3) ? 1 : 12;
       job.chan_at = (kind == 0) ? chan_lead_limit(Y_FIFO_SAMPLES) : 1;
-      job.rx_at = SAMPLES_HELD;
+      job.rx_at = beats_held();
       job.gap = (kind == 3) ? 30 : (kind == 2) ? 150 : 400;
       job.exact_code = STATUS_OK;
       jobs.push_back(job);
@@ -2486,7 +2916,7 @@ module tb_input_buf;
       job = new_job(MUT_NONE, MUT_NONE);
       job.symbols = 2;
       job.prbs = 12;
-      job.lead = 500;
+      job.lead = phase_nr8 ? 1000 : 500;
       job.lead_chan = 0;
       job.exact_code = STATUS_OK;
       jobs.push_back(job);
@@ -2495,10 +2925,10 @@ module tb_input_buf;
     fork
       run_phase("sample lead");
       begin
-        repeat (450) @(posedge clk);
-        if (rx_seen != SAMPLES_HELD) begin
-          $error("tb_input_buf: %0d samples taken with the rotation stalled, expected %0d",
-                 rx_seen, SAMPLES_HELD);
+        repeat (phase_nr8 ? 900 : 450) @(posedge clk);
+        if (rx_seen != beats_held()) begin
+          $error("tb_input_buf: %0d sample beats taken with the rotation stalled, expected %0d",
+                 rx_seen, beats_held());
           errors++;
         end
         rot_stall = 0;
@@ -2533,11 +2963,11 @@ module tb_input_buf;
       play_phase("channel packet first");
       // The job ends at its time-out, and the next job drops the rest of the
       // channel packet from the first cycle of its input
-      if (chan_taken_at[CHAN_LEAD_START] - chan_taken_at[CHAN_LEAD_START-1] < timeout_value ||
-          chan_taken_at[CHAN_LEAD_START] < accept_at[1] ||
-          chan_taken_at[CHAN_LEAD_START] > accept_at[1] + 4) begin
+      if (chan_taken_at[chan_lead_start()] - chan_taken_at[chan_lead_start()-1] < timeout_value ||
+          chan_taken_at[chan_lead_start()] < accept_at[1] ||
+          chan_taken_at[chan_lead_start()] > accept_at[1] + 4) begin
         $error("tb_input_buf: channel beat after the lead taken %0d cycles after the one before",
-               chan_taken_at[CHAN_LEAD_START] - chan_taken_at[CHAN_LEAD_START-1]);
+               chan_taken_at[chan_lead_start()] - chan_taken_at[chan_lead_start()-1]);
         errors++;
       end
     end
@@ -2731,7 +3161,7 @@ module tb_input_buf;
       job.symbols = 2;
       job.prbs = 6;
       job.stale_age = (kind == 0) ? 2 : 32768;
-      job.stale_length = (kind == 0) ? 20 : 3 * CHAN_LEAD_START;
+      job.stale_length = (kind == 0) ? 20 : 3 * chan_lead_start();
       job.exact_code = STATUS_OK;
       jobs.push_back(job);
     end
@@ -2747,7 +3177,7 @@ module tb_input_buf;
       for (int i = chan_start + 1; i < own_start; i++) begin
         chan_beats[i].no_stall = 1;
       end
-      for (int i = own_start + 2; i < own_start + CHAN_LEAD_START; i++) begin
+      for (int i = own_start + 2; i < own_start + chan_lead_start(); i++) begin
         chan_beats[i].no_stall = 1;
       end
     end
@@ -2827,7 +3257,7 @@ module tb_input_buf;
         chan_sum += chan_total(job);
         rx_sum += rx_total(job);
         allowance_expect_chan[j] = int'((chan_sum > limit) ? limit : chan_sum);
-        allowance_expect_rx[j] = int'((rx_sum > limit) ? limit : rx_sum);
+        allowance_expect_rx[j]   = int'((rx_sum > limit) ? limit : rx_sum);
       end
       run_phase("allowance saturation");
       if (allowance_checks < 48 || allowance_expect_rx[23] != int'(limit)) begin
@@ -2837,12 +3267,64 @@ module tb_input_buf;
     end
     timeout_value = 2000;
     regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    errors = 0;
+    monitor_cycle = 0;
+    jp_cfg = '0;
+    jp_flush = 1'b0;
+    jp_inbuf_discard = 1'b0;
+    jp_inbuf_drop = 1'b0;
+    stale_total = 0;
+    drop_stalls = 0;
+    jp_inbuf_slot = '0;
+    drivers_on = 0;
+    flushing = 0;
+    qr_stall = 0;
+    rot_stall = 0;
+    chan_valid_percent = 100;
+    rx_valid_percent = 100;
+    qr_ready_percent = 100;
+    rot_ready_percent = 100;
+    timeout_value = 2000;
+    regs_inbuf_timeout = TIMEOUT_W'(timeout_value);
+    seq_now = 16'hfff0;
+    s_axis_chan_tdata = '0;
+    s_axis_chan_tlast = 1'b0;
+    s_axis_chan_tuser = '0;
+    s_axis_rx_tdata = '0;
+    s_axis_rx_tlast = 1'b0;
+    s_axis_rx_tuser = '0;
+    clear_phase();
+    // An explicit falling edge, so that reset acts from any initial state
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Every phase at NR = 4, then at NR = 8, then the phases of eight antennas
+    nr8_percent = 0;
+    phase_nr8   = 0;
+    nr8_groups  = 0;
+    nr8_samples = 0;
+    run_suite();
+    phase_nr8 = 1;
+    run_suite();
+    phase_nr8 = 0;
+    nr8_suite();
 
     $display("tb_input_buf: %0d stale packets counted in all", stale_total);
-    $display("tb_input_buf: codes seen OK %0d LENGTH %0d FRAMING %0d TIMEOUT %0d", code_seen[0],
-             code_seen[3], code_seen[4], code_seen[5]);
+    $display("tb_input_buf: codes seen OK %0d LENGTH %0d FRAMING %0d TIMEOUT %0d NR_MISMATCH %0d",
+             code_seen[0], code_seen[3], code_seen[4], code_seen[5], code_seen[7]);
+    $display("tb_input_buf: %0d groups and %0d samples at NR = 8", nr8_groups, nr8_samples);
     if (code_seen[STATUS_LENGTH_ERROR] == 0 || code_seen[STATUS_FRAMING_ERROR] == 0 ||
-        code_seen[STATUS_INPUT_TIMEOUT] == 0) begin
+        code_seen[STATUS_INPUT_TIMEOUT] == 0 || code_seen[STATUS_NR_MISMATCH] == 0 ||
+        nr8_groups == 0 || nr8_samples == 0) begin
       $error("tb_input_buf: an error code was never produced");
       errors++;
     end

@@ -200,6 +200,8 @@ module dsd_input_apri_path
       .rst_n                   (rst_n),
       .ctrl_drain_load         (accept_q),
       .ctrl_drain_length       (drain_length),
+      .ctrl_drain_widen        (1'b0),
+      .ctrl_drain_extra        ('0),
       .intake_drain_packet     (drain_packet),
       .intake_drain_packet_last(drain_packet_last),
       .intake_drain_own_start  (drain_own_start),

@@ -128,6 +128,8 @@ module dsd_input_buf
   logic [UNITS_W-1:0] job_units;
   logic [LENGTH_W-1:0] chan_length;
   logic [LENGTH_W-1:0] rx_length;
+  logic drain_widen;
+  logic [LENGTH_W-1:0] drain_extra;
 
   // Intake events
   logic chan_started;
@@ -352,6 +354,11 @@ module dsd_input_buf
   assign chan_length = LENGTH_W'(job_units) * LENGTH_W'(nr8_q ? PRB_BEATS_8 : PRB_BEATS_4);
   assign rx_length   = LENGTH_W'(job_units) * LENGTH_W'(nr8_q ? 2 * RES_PER_PRB : RES_PER_PRB);
 
+  // After an NR mismatch both packets are owed at NR = 8, which adds 12 beats
+  // per PRB and symbol on each stream to a job at NR = 4
+  assign drain_widen = watching && nr_mismatch && !nr8_q;
+  assign drain_extra = LENGTH_W'(job_units) * LENGTH_W'(RES_PER_PRB);
+
   dsd_input_drain #(
       .LENGTH_W(LENGTH_W)
   ) u_chan_drain (
@@ -359,6 +366,8 @@ module dsd_input_buf
       .rst_n                   (rst_n),
       .ctrl_drain_load         (accept_q),
       .ctrl_drain_length       (chan_length),
+      .ctrl_drain_widen        (drain_widen),
+      .ctrl_drain_extra        (drain_extra),
       .intake_drain_packet     (chan_drain_packet),
       .intake_drain_packet_last(chan_drain_packet_last),
       .intake_drain_own_start  (chan_drain_own_start),
@@ -374,6 +383,8 @@ module dsd_input_buf
       .rst_n                   (rst_n),
       .ctrl_drain_load         (accept_q),
       .ctrl_drain_length       (rx_length),
+      .ctrl_drain_widen        (drain_widen),
+      .ctrl_drain_extra        (drain_extra),
       .intake_drain_packet     (rx_drain_packet),
       .intake_drain_packet_last(rx_drain_packet_last),
       .intake_drain_own_start  (rx_drain_own_start),

@@ -4,7 +4,9 @@
 // the job's input ends without the packet's TLAST, the missing beats join the
 // stream's allowance in the next cycle, which covers the late rest of the
 // packet in the jobs behind. Every dropped beat uses one up, and a job that
-// takes its own start beat clears it.
+// takes its own start beat clears it. A job that ends on a start beat for the
+// other NR owes its packets at the length of NR = 8, so the intake can widen
+// the count by the difference.
 module dsd_input_drain
   import dsd_pkg::*;
 #(
@@ -16,6 +18,8 @@ module dsd_input_drain
     // Running job
     input logic                ctrl_drain_load,
     input logic [LENGTH_W-1:0] ctrl_drain_length,
+    input logic                ctrl_drain_widen,
+    input logic [LENGTH_W-1:0] ctrl_drain_extra,
 
     // Beats of the intake
     input logic intake_drain_packet,
@@ -42,7 +46,8 @@ module dsd_input_drain
   logic [ DRAIN_W-1:0] allowance_next;
 
   // Beats still owed by the job's packet
-  assign remaining_next = remaining_q - LENGTH_W'(intake_drain_packet && remaining_q != '0);
+  assign remaining_next = remaining_q - LENGTH_W'(intake_drain_packet && remaining_q != '0) +
+                          (ctrl_drain_widen ? ctrl_drain_extra : '0);
   // The length comes in the job's second cycle, which a flush can already end
   assign close = (open_q || ctrl_drain_load) && intake_drain_ending;
 
@@ -60,7 +65,7 @@ module dsd_input_drain
       if (ctrl_drain_load || intake_drain_packet_last) begin
         tlast_seen_q <= !ctrl_drain_load;
       end
-      if (ctrl_drain_load || intake_drain_packet) begin
+      if (ctrl_drain_load || intake_drain_packet || ctrl_drain_widen) begin
         remaining_q <= ctrl_drain_load ? ctrl_drain_length : remaining_next;
       end
     end

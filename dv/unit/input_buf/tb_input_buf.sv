@@ -2251,7 +2251,7 @@ module tb_input_buf;
   // The chapter's example: job A at NR = 4 with one symbol of two PRBs gets
   // both packets at NR = 8. The channel start beat ends it, its sample packet
   // comes later and is stale for job B, and the allowances grow by the beats
-  // still missing at A's own NR.
+  // still missing at the lengths of NR = 8, 50 channel and 48 sample beats.
   task automatic mismatch_example(input bit chan_first);
     int chan_start;
     int rx_start;
@@ -2278,8 +2278,8 @@ module tb_input_buf;
       chan_beats[chan_start].after_job = 1;
     end
     append_job(1, chan_start, rx_start);
-    allowance_expect_chan[0] = chan_first ? 26 - 1 : 26;
-    allowance_expect_rx[0]   = chan_first ? 24 : 24 - 1;
+    allowance_expect_chan[0] = chan_first ? 50 - 1 : 50;
+    allowance_expect_rx[0]   = chan_first ? 48 : 48 - 1;
     play_phase($sformatf("NR mismatch example, %s first", chan_first ? "channel" : "samples"));
     if (stale_seen[1] != int'(!chan_first) || stale_seen[0] != int'(chan_first) ||
         allowance_checks < 2) begin

@@ -163,6 +163,57 @@ the job's own start beat (d = 0) clears it. For example, a job of 480 samples
 that times out after 40 of them leaves 440, and the next job drops the 440
 late beats without counting them.
 
+At NR = 8 the intakes count beats at the job's own NR, which the input buffer
+takes from ``nr8`` of the job's configuration. The channel intake expects
+1 + 3·NR beats per PRB, and the group builder keeps up to seven rows in flops
+and sends the group with its last row, row 3 or row 7. Rows 4 to 7 of an NR = 4
+group are zero, and every group and sample carries the job's ``nr8``. The lead
+counter starts at 34 beats and gains eight per group of samples (nine at the
+end of a PRB), so the channel stream leads by one PRB. When the builder waits
+at the lead, the channel FIFO holds at most 26 words, so the 32 words of NR = 4
+still cover it.
+
+The sample intake keeps the first beat of an RE in a half register and writes
+the whole RE, antennas 0 to 3 from that register and 4 to 7 from the second
+beat, to the y FIFO. Only the second beat needs room in the FIFO, so with the
+FIFO full the intake still holds one whole RE (the half register and the
+holding register) and the block holds 257 REs at either NR. A cut between the
+two beats (TLAST on the first, a start bit on the second, a time-out, a flush
+or a reset) leaves the half register unread, and the RE count, which advances
+only on whole REs, gives the fillers. As an example, a job of 12 REs at NR = 8
+that takes 13 beats and then a start bit writes REs 0 to 5, discards beat 13,
+and fills REs 6 to 11, so groups 1 and 2 are erased.
+
+The NR check sits in ``dsd_input_seq`` beside the sequence check. The intake
+says whether the held beat carries an NR (always on the sample stream, only
+with the header bit on the channel stream) and whether it differs from the
+job's. A mismatch on the job's own start beat (d = 0) sends the intake straight
+to its done state, so the stream takes nothing after that beat, and raises
+``framed_q`` in the same edge as the stream's started flag. The job then ends
+as a FRAMING_ERROR job does: the other intakes stop two cycles later, groups
+leave only as fillers with ``ERASE_FRAMING``, and the code is NR_MISMATCH unless
+another error came first (or in the same cycle with a lower code). Because groups wait for both started flags
+and ``framed_q`` is set with them, no group of a mismatched job leaves with
+data. The drain allowance of such a job is counted at the lengths of NR = 8,
+so for a job at NR = 4 each stream's count grows by 12 beats per PRB and symbol
+at the mismatch. Lengths take 18 bits, one more than ``BEAT_COUNT_W``, because
+a rejected descriptor's raw counts (up to 15 × 511 × 25) can exceed the
+largest valid job.
+
+=================== =============== ============================ ================
+Array               Words × bits    Macros                       Before NR = 8
+=================== =============== ============================ ================
+y FIFO              256 × 258       10 × fakeregfile_128x64      256 × 129 on 6
+channel FIFO        32 × 128        flops (4,096 bits)           the same
+a-priori FIFO       512 × 128       8 × fakeregfile_128x64       the same
+=================== =============== ============================ ================
+
+The y FIFO entry is ``rx_t``: the slot, ``nr8`` and eight antennas. The
+fakeram macros would hold it in fewer tiles but have one port, and the FIFO
+writes and reads in the same cycle. ``make synth-unit UNIT=dsd_input_buf``
+gives 34,751 cells and 18 macros with +116.2 ps of setup slack at the slow
+corner and +7.0 ps of hold slack at the fast corner (ideal clock).
+
 The QR unit passes every group through in order, erased or not. The rotation
 takes one QR group and its four ``rx_t`` records, allocates four tags in RE
 order (the last RE of the job marked ``last`` in its reorder-buffer metadata)

@@ -545,6 +545,24 @@ drain allowance cleared by a d = 0 start    ``input_buf``
 and by reset, saturated at 2^20 - 1
 READY low on both streams for longer than   ``input_buf``
 INPUT_TIMEOUT
+every phase above again at NR = 8, with     ``input_buf``
+1 + 3·NR channel beats per PRB, NR/4
+sample beats per RE and the lead of NR = 8
+jobs of both NR mixed, clean and with       ``input_buf``
+every error kind
+start beat for the other NR on the channel  ``input_buf``
+stream, the sample stream and both, in both
+directions, with short packets and
+rejected jobs beside it, the chapter's
+example with its drain allowances, and a
+held next-job beat at the other NR
+sample packet cut between an RE's two       ``input_buf``
+beats by TLAST, a start bit, a time-out, an
+abort and a reset
+14-symbol, 273-PRB job at NR = 8 whole and  ``input_buf``
+cut by a time-out (allowance 90,727), and a
+rejected 2 x 273 job at NR = 8 cut after
+1,000 sample beats (allowance 12,104)
 abort with every reorder entry in use       ``abort_full``, ``rob``
 abort closing with an empty beat            ``abort_closed``, ``packer``
 bus error on fetch and on status write      ``bus_error``, ``job_proc``

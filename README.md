@@ -42,9 +42,14 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
   allowance per stream covers the late rest of a job that ended early, so no
   traffic on a stream can hold a job. After a failed status write the block lets go
   of the input it holds, so the host sends the jobs from RING_HEAD on again.
+  Jobs take four or eight receive antennas (descriptor field NR), with 1 + 3·NR
+  channel beats per PRB and NR/4 sample beats per RE. Each stream's start beat
+  carries the sender's NR, and a job whose start beat has the other NR ends as
+  NR_MISMATCH with every RE erased. An RE enters the y FIFO whole, so a packet
+  cut between an RE's two beats never pairs half an RE with the next job.
   A 32-beat channel FIFO lets the channel stream lead the samples by two PRBs
-  (the exact bound is in `doc/interface.rst`), and the samples may lead by the
-  256-entry y FIFO.
+  at NR = 4 and one at NR = 8 (the exact bound is in `doc/interface.rst`), and
+  the samples may lead by the 256-entry y FIFO, one whole RE per entry.
 - Regularized sorted QR (LDL of the Gram matrix of [H; σI], reciprocal square
   root by digit recurrence), one 4x4 group every 16 cycles, standard and
   modified ordering, relative ill-conditioning test, saturation flags, and a
@@ -216,7 +221,7 @@ hold.
 | QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | register file alone: cells, setup slack, hold slack | met | 1,847 cells, +1124.1 ps, +28.9 ps | `make synth-unit UNIT=dsd_regs` |
 | job processor alone: cells, setup slack, hold slack | met | 3,679 cells, +330.4 ps, +27.0 ps | `make synth-unit UNIT=dsd_job_proc` |
-| input buffer alone: cells, setup slack, hold slack | met | 29,175 cells, +53.6 ps, +6.5 ps | `make synth-unit UNIT=dsd_input_buf` |
+| input buffer alone: cells, setup slack, hold slack | met | 34,751 cells, +116.2 ps, +7.0 ps (eight receive antennas, SYNTH_THREADS=3) | `make synth-unit UNIT=dsd_input_buf` |
 | rotation alone: cells, setup slack, hold slack | met | 86,334 cells, +88.9 ps, +22.3 ps | `make synth-unit UNIT=dsd_rotate` |
 | dispatcher alone: cells, setup slack, hold slack | met | 16,927 cells, +143.8 ps, +23.0 ps | `make synth-unit UNIT=dsd_dispatch` |
 | LLR unit alone: cells, setup slack, hold slack | met | 29,966 cells, +195.3 ps, +22.2 ps | `make synth-unit UNIT=dsd_llr` |

@@ -365,19 +365,31 @@ Stage               Antenna lanes
 =================== ============================================================
 scale               eight split multipliers for step 3, one antenna row (four
                     layers, both parts) per cycle, rows 0 to 7 in cycles 1 to 8
-gram                two lanes of sixteen multipliers for step 4, lane 0 over
-                    antennas 0 to 3 and lane 1 over antennas 4 to 7, each with
-                    its own sums
+gram                two lanes (``dsd_qr_gram_lane``) of sixteen multipliers for
+                    step 4, lane 0 over antennas 0 to 3 and lane 1 over
+                    antennas 4 to 7, each with its own sums, in
+                    ``dsd_qr_gram_sum``
 solve               two lanes for step 15, antennas r and r + 4 in the same
                     cycle, sharing the coefficient
-update              four split multipliers for step 16, two antennas per cycle
-                    in cycles 1 to 4
+update              four split multipliers for step 16 (``dsd_qr_filter``), two
+                    antennas per cycle in cycles 1 to 4
 =================== ============================================================
 
-The Gram stage joins its two lanes in cycle 10. The off-diagonal sums of the
-lanes are added there, and on the diagonal the low 32 bits of both lanes and
-of v[l] go into one three-term add, whose carry of up to 2 enters the upper
-half in cycle 11. Each lane sums its four antennas in 36-bit accumulators.
+Each lane sums its four antennas in 36-bit accumulators. The lanes are joined
+in cycle 10. The off-diagonal sums of the two lanes are added there, and on the
+diagonal the low 32 bits of both lanes and of v[l] go into one three-term add,
+whose carry of up to 2 enters the upper half in cycle 11. The Gram frame reads
+the finished sums for Lg in cycle 12 and normalises them in cycle 13.
+
+The Gram sums and the filter rows of steps 16 to 18 are modules of their own,
+placed beside their frames in ``dsd_qr`` rather than inside them, so that each
+part stays small enough to be laid out alone. A filter row takes the row of E,
+the reciprocal and the shift base Lg + e_k - c - 9 from its update frame, which
+writes the row shift back in cycle 8 and the mantissas in cycle 9. For the same
+reason a frame clears, on its way out, the fields that no later frame reads:
+the input channel, σ² and the modulations after the scale frame, the noise
+terms after the Gram frame, and h' and the rows of U after the last solve
+frame.
 
 The reciprocal square root (``dsd_qr_rsqrt``) takes its mantissa m in one
 cycle and has ρ ready 14 cycles later. Bits 15 and 14 of ρ are fixed, because

@@ -18,10 +18,13 @@ rtl/dsd_input_unpack.sv
 rtl/dsd_input_apri_path.sv
 rtl/dsd_input_buf.sv
 rtl/dsd_qr_dot2.sv
+rtl/dsd_qr_gram_lane.sv
+rtl/dsd_qr_gram_sum.sv
 rtl/dsd_qr_gram.sv
 rtl/dsd_qr_rsqrt.sv
 rtl/dsd_qr_scale.sv
 rtl/dsd_qr_solve.sv
+rtl/dsd_qr_filter.sv
 rtl/dsd_qr_update.sv
 rtl/dsd_qr.sv
 rtl/dsd_rotate.sv

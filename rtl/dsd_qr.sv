@@ -1,8 +1,10 @@
 // QR unit: regularized sorted LDL decomposition of one channel group every 16 cycles,
 // at four or eight receive antennas. Ten frame stages of 16 cycles each run in lockstep,
 // and a group moves to the next stage at every frame boundary: scaling, Gram matrix, then
-// a reciprocal frame and an update frame per level. A frame boundary waits while the
-// output register is full, and the cycles of a held frame repeat no work.
+// a reciprocal frame and an update frame per level. The Gram frame's sums and each
+// update frame's filter row sit beside their frames, so that every part can be laid out
+// alone. A frame boundary waits while the output register is full, and the cycles of
+// a held frame repeat no work.
 module dsd_qr
   import dsd_pkg::*;
   import dsd_qr_pkg::*;
@@ -24,15 +26,21 @@ module dsd_qr
 
   localparam int STAGES = 2 + 2 * MAX_LAYERS;
 
-  logic      [CYCLE_W-1:0] cycle_q;
-  logic                    hold_q;
-  logic                    step_en;
-  logic                    advance;
-  logic                    accept;
+  logic      [   CYCLE_W-1:0]                 cycle_q;
+  logic                                       hold_q;
+  logic                                       step_en;
+  logic                                       advance;
+  logic                                       accept;
 
-  qr_state_t               entry_state;
-  logic      [   STAGES:0] stage_valid;
-  qr_state_t [   STAGES:0] stage_state;
+  qr_state_t                                  entry_state;
+  logic      [      STAGES:0]                 stage_valid;
+  qr_state_t [      STAGES:0]                 stage_state;
+
+  cplx16_t   [    MAX_RX-1:0][MAX_LAYERS-1:0] gram_rows;
+  logic      [MAX_LAYERS-1:0][   NOISE_W-1:0] gram_noise;
+  logic      [MAX_LAYERS-1:0][          63:0] gram_diag;
+  logic      [ NUM_PAIRS-1:0][  LANE_SUM_W:0] gram_off_re;
+  logic      [ NUM_PAIRS-1:0][  LANE_SUM_W:0] gram_off_im;
 
   // Frame counter and hold
   assign advance = (cycle_q == CYCLE_W'(FRAME_CYCLES - 1)) &&
@@ -119,16 +127,32 @@ module dsd_qr
   );
 
   dsd_qr_gram u_gram (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (jp_flush),
-      .advance  (advance),
-      .step_en  (step_en),
-      .cycle    (cycle_q),
-      .in_valid (stage_valid[1]),
-      .in_state (stage_state[1]),
-      .out_valid(stage_valid[2]),
-      .out_state(stage_state[2])
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (jp_flush),
+      .advance   (advance),
+      .step_en   (step_en),
+      .cycle     (cycle_q),
+      .in_valid  (stage_valid[1]),
+      .in_state  (stage_state[1]),
+      .out_valid (stage_valid[2]),
+      .out_state (stage_state[2]),
+      .sum_rows  (gram_rows),
+      .sum_noise (gram_noise),
+      .sum_diag  (gram_diag),
+      .sum_off_re(gram_off_re),
+      .sum_off_im(gram_off_im)
+  );
+
+  dsd_qr_gram_sum u_gram_sum (
+      .clk    (clk),
+      .step_en(step_en),
+      .cycle  (cycle_q),
+      .rows   (gram_rows),
+      .noise  (gram_noise),
+      .diag   (gram_diag),
+      .off_re (gram_off_re),
+      .off_im (gram_off_im)
   );
 
   for (genvar k = 0; k < MAX_LAYERS; k++) begin : g_level
@@ -147,19 +171,44 @@ module dsd_qr
         .out_state(stage_state[3+2*k])
     );
 
+    ecplx_t      [    MAX_RX-1:0] filter_row;
+    logic        [          15:0] filter_recip;
+    logic signed [           7:0] filter_base;
+    cplx16_t     [    MAX_RX-1:0] filter_mant;
+    logic        [FILT_EXP_W-1:0] filter_exp;
+    logic                         filter_clipped;
+
     dsd_qr_update #(
         .LEVEL(k)
     ) u_update (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (jp_flush),
-        .advance  (advance),
-        .step_en  (step_en),
-        .cycle    (cycle_q),
-        .in_valid (stage_valid[3+2*k]),
-        .in_state (stage_state[3+2*k]),
-        .out_valid(stage_valid[4+2*k]),
-        .out_state(stage_state[4+2*k])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .flush         (jp_flush),
+        .advance       (advance),
+        .step_en       (step_en),
+        .cycle         (cycle_q),
+        .in_valid      (stage_valid[3+2*k]),
+        .in_state      (stage_state[3+2*k]),
+        .out_valid     (stage_valid[4+2*k]),
+        .out_state     (stage_state[4+2*k]),
+        .filter_row    (filter_row),
+        .filter_recip  (filter_recip),
+        .filter_base   (filter_base),
+        .filter_mant   (filter_mant),
+        .filter_exp    (filter_exp),
+        .filter_clipped(filter_clipped)
+    );
+
+    dsd_qr_filter u_filter (
+        .clk     (clk),
+        .step_en (step_en),
+        .cycle   (cycle_q),
+        .row     (filter_row),
+        .recip   (filter_recip),
+        .base    (filter_base),
+        .filt    (filter_mant),
+        .filt_exp(filter_exp),
+        .clipped (filter_clipped)
     );
   end
 

@@ -27,6 +27,10 @@ package dsd_qr_pkg;
 
   typedef logic signed [GRAM_W-1:0] gram_t;
 
+  // Gram sums of one antenna lane, four antennas of products below 2^31 each
+  localparam int LANE_SUM_W = 36;
+  typedef logic signed [LANE_SUM_W-1:0] lane_sum_t;
+
   typedef struct packed {
     logic signed [GRAM_W-1:0] im;
     logic signed [GRAM_W-1:0] re;
@@ -227,6 +231,27 @@ package dsd_qr_pkg;
       if (wins[a]) pivot = 2'(a);
     end
     return pivot;
+  endfunction
+
+  // Fields that no later frame reads, cleared on the way out of frame stage (0 for the
+  // scale frame, 2 + 2k and 3 + 2k for the frames of level k), so that a frame laid out
+  // alone keeps no registers for them
+  function automatic qr_state_t live_fields(input qr_state_t st, input int stage);
+    qr_state_t live;
+    live = st;
+    live.h = '0;
+    live.sigma2 = '0;
+    live.mod = '0;
+    if (stage >= 1) begin
+      live.noise = '0;
+      live.noise_mant = '0;
+    end
+    if (stage >= 2) live.noise_rho = '0;
+    if (stage >= 2 + 2 * (MAX_LAYERS - 1)) begin
+      live.hp   = '0;
+      live.ubar = '0;
+    end
+    return live;
   endfunction
 
   // Move the pivot to position 0 and the positions before it up by one

@@ -194,6 +194,6 @@ module dsd_qr_scale
   end
 
   assign out_valid = valid_q;
-  assign out_state = st_q;
+  assign out_state = live_fields(st_q, 0);
 
 endmodule

@@ -312,7 +312,7 @@ module dsd_qr_solve
   end
 
   always_comb begin
-    out_state = st_q;
+    out_state = live_fields(st_q, 2 + 2 * LEVEL);
     out_state.pivot_rho = rho;
     out_state.delta_rho = delta_rho;
   end

@@ -1,9 +1,10 @@
 // Update frame of level LEVEL. The reciprocals of the pivot and of the pivot minus its
 // noise term are formed in cycle 0, then shared two-product units compute the pivot's
 // row of U, the ill-conditioning product, the level weight, the level factor and the
-// Schur complement of the remaining positions, in that order. Four more multipliers, each
-// split in two, scale the level's filter row of eight antennas. An interferer level that
-// fails the ill-conditioning test is dropped: its row of U is cleared, its Schur writes are held
+// Schur complement of the remaining positions, in that order. The level's filter row is
+// scaled and rounded by dsd_qr_filter beside this frame, which takes its row of E, its
+// reciprocal and its shift base from here. An interferer level that fails the
+// ill-conditioning test is dropped: its row of U is cleared, its Schur writes are held
 // off and its saturations are ignored. The next level's pivot is chosen in cycle 14,
 // and on the way out position 0 is dropped and that pivot is moved to the front.
 module dsd_qr_update
@@ -12,16 +13,22 @@ module dsd_qr_update
 #(
     parameter int LEVEL = 0
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    flush,
-    input  logic                    advance,
-    input  logic                    step_en,
-    input  logic      [CYCLE_W-1:0] cycle,
-    input  logic                    in_valid,
-    input  qr_state_t               in_state,
-    output logic                    out_valid,
-    output qr_state_t               out_state
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         flush,
+    input  logic                         advance,
+    input  logic                         step_en,
+    input  logic        [   CYCLE_W-1:0] cycle,
+    input  logic                         in_valid,
+    input  qr_state_t                    in_state,
+    output logic                         out_valid,
+    output qr_state_t                    out_state,
+    output ecplx_t      [    MAX_RX-1:0] filter_row,
+    output logic        [          15:0] filter_recip,
+    output logic signed [           7:0] filter_base,
+    input  cplx16_t     [    MAX_RX-1:0] filter_mant,
+    input  logic        [FILT_EXP_W-1:0] filter_exp,
+    input  logic                         filter_clipped
 );
 
   // Operation counts and schedule
@@ -35,7 +42,6 @@ module dsd_qr_update
   localparam int EARLY_START = 1 + ROW_CYCLES;
   localparam int EARLY_CYCLES = (EARLY_OPS + UNITS - 1) / UNITS;
   localparam int SCHUR_START = schur_start();
-  localparam int FILT_MULTS = 2 * RX_LANES;
   localparam int UBAR_LEVEL = (LEVEL < MAX_LAYERS - 1) ? LEVEL : 0;
   localparam int ILL_DONE = EARLY_START + DOT_LATENCY;
   localparam int FILT_FLAG_CYCLE = 9;
@@ -76,7 +82,6 @@ module dsd_qr_update
   logic                       row_clip_seen;
 
   logic      [          15:0] recip;
-  logic      [          15:0] recip_q;
   logic      [          15:0] factor_recip_q;
   logic      [           1:0] pivot_q;
   qr_state_t                  remaining_state;
@@ -91,49 +96,35 @@ module dsd_qr_update
   typedef logic signed [31:0] dot_wide_t;
   typedef logic signed [22:0] dot_narrow_t;
   typedef logic signed [56:0] dot_result_t;
-  typedef logic signed [34:0] scaled_t;
-  typedef logic signed [26:0] scaled_part_t;
   typedef logic signed [57:0] dot_halves_t;
 
-  dot_wide_t    [     UNITS-1:0]                     dot_a;
-  dot_narrow_t  [     UNITS-1:0]                     dot_b;
-  dot_wide_t    [     UNITS-1:0]                     dot_c;
-  dot_narrow_t  [     UNITS-1:0]                     dot_d;
-  dot_narrow_t  [     UNITS-1:0]                     d_next;
-  dot_result_t  [     UNITS-1:0]                     dot_addend;
-  logic         [     UNITS-1:0]                     dot_negate_ab;
-  logic         [     UNITS-1:0]                     dot_negate_cd;
-  dot_result_t  [     UNITS-1:0]                     dot_result;
+  dot_wide_t   [UNITS-1:0]               dot_a;
+  dot_narrow_t [UNITS-1:0]               dot_b;
+  dot_wide_t   [UNITS-1:0]               dot_c;
+  dot_narrow_t [UNITS-1:0]               dot_d;
+  dot_narrow_t [UNITS-1:0]               d_next;
+  dot_result_t [UNITS-1:0]               dot_addend;
+  logic        [UNITS-1:0]               dot_negate_ab;
+  logic        [UNITS-1:0]               dot_negate_cd;
+  dot_result_t [UNITS-1:0]               dot_result;
 
-  dot_wide_t    [     UNITS-1:0]                     a_next;
-  dot_wide_t    [     UNITS-1:0]                     c_next;
-  dot_result_t  [     UNITS-1:0]                     addend_next;
-  logic         [     UNITS-1:0]                     negate_ab_next;
-  logic         [     UNITS-1:0]                     negate_cd_next;
-  dot_narrow_t  [     UNITS-1:0]                     b_next;
+  dot_wide_t   [UNITS-1:0]               a_next;
+  dot_wide_t   [UNITS-1:0]               c_next;
+  dot_result_t [UNITS-1:0]               addend_next;
+  logic        [UNITS-1:0]               negate_ab_next;
+  logic        [UNITS-1:0]               negate_cd_next;
+  dot_narrow_t [UNITS-1:0]               b_next;
 
-  logic         [           5:0]                     ubar_shift_q;
-  logic         [           5:0]                     weight_shift_q;
-  logic         [           5:0]                     factor_shift_q;
-  logic         [     UNITS-1:0]                     row_clip;
-  logic         [     UNITS-1:0][  UBAR_W-1:0]       row_value;
-  logic         [     UNITS-1:0]                     schur_clip;
-  gram_t        [     UNITS-1:0]                     schur_value;
-  logic         [     UNITS-1:0]                     ill_hit;
-  logic         [     UNITS-1:0][WEIGHT_W-1:0]       weight_value;
-  logic         [     UNITS-1:0][FACTOR_W-1:0]       factor_value;
-
-  scaled_part_t [FILT_MULTS-1:0]                     scaled_high_q;
-  scaled_part_t [FILT_MULTS-1:0]                     scaled_low_q;
-  logic         [FILT_MULTS-1:0][         3:0]       scaled_item_q;
-  scaled_t      [    MAX_RX-1:0][         1:0]       scaled_q;
-  logic         [           5:0]                     scaled_len_q;
-  logic         [           5:0]                     row_shift_q;
-  logic         [           5:0]                     mant_shift_q;
-  logic         [          34:0]                     magnitude_or;
-  logic         [    MAX_RX-1:0][         1:0]       mant_high_q;
-  logic         [    MAX_RX-1:0][         1:0]       mant_low_q;
-  logic         [    MAX_RX-1:0][         1:0][17:0] mant_halves_q;
+  logic        [      5:0]               ubar_shift_q;
+  logic        [      5:0]               weight_shift_q;
+  logic        [      5:0]               factor_shift_q;
+  logic        [UNITS-1:0]               row_clip;
+  logic        [UNITS-1:0][  UBAR_W-1:0] row_value;
+  logic        [UNITS-1:0]               schur_clip;
+  gram_t       [UNITS-1:0]               schur_value;
+  logic        [UNITS-1:0]               ill_hit;
+  logic        [UNITS-1:0][WEIGHT_W-1:0] weight_value;
+  logic        [UNITS-1:0][FACTOR_W-1:0] factor_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,7 +246,7 @@ module dsd_qr_update
   // Every operand is read a cycle ahead, which is safe because an operation reads no
   // element that another operation of the frame writes, and the Schur products start
   // late enough to find their column of U in place. The row of U issues in cycle 1, so
-  // its b is the reciprocal straight from the product, one cycle before recip_q holds it.
+  // its b is the reciprocal straight from the product.
   assign recip = 16'((32'(st_q.pivot_rho) * 32'(st_q.pivot_rho)) >> 15);
 
   always_comb begin
@@ -390,24 +381,13 @@ module dsd_qr_update
     end
   end
 
-  always_comb begin
-    magnitude_or = '0;
-    for (int r = 0; r < MAX_RX; r++) begin
-      for (int part = 0; part < 2; part++) begin
-        if (scaled_q[r][part] < 0) magnitude_or |= 35'(-scaled_q[r][part]);
-        else magnitude_or |= 35'(scaled_q[r][part]);
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (step_en) begin
       if (cycle == 4'd0) begin
         int weight_shift;
-        recip_q <= recip;
         factor_recip_q <= 16'((32'(st_q.delta_rho) * 32'(st_q.delta_rho)) >> 15);
         factor_shift_q <= 6'(20 + int'(st_q.delta_exp));
-        ubar_shift_q <= 6'(15 + int'(st_q.pivot_exp));
+        ubar_shift_q   <= 6'(15 + int'(st_q.pivot_exp));
         weight_shift = 54 + 2 * int'(st_q.grid_shift) + int'(st_q.noise_exp) - int'(st_q.gram_len);
         if (weight_shift < 0) weight_shift = 0;
         if (weight_shift > 63) weight_shift = 63;
@@ -491,78 +471,21 @@ module dsd_qr_update
         end
       end
 
-      // Filter row: scale by the reciprocal in two halves of it and sum them a cycle later,
-      // find the row shift, round the mantissas
-      if (int'(cycle) >= 1 && int'(cycle) < 1 + MAX_RX * 2 / FILT_MULTS) begin
-        for (int u = 0; u < FILT_MULTS; u++) begin
-          logic [3:0] item;
-          logic signed [SUBST_W-1:0] x;
-          item = 4'((int'(cycle) - 1) * FILT_MULTS + u);
-          x = item[0] ? st_q.subst[LEVEL][item[3:1]].im : st_q.subst[LEVEL][item[3:1]].re;
-          scaled_item_q[u] <= item;
-          scaled_high_q[u] <= x * $signed({1'b0, recip_q[15:8]});
-          scaled_low_q[u]  <= x * $signed({1'b0, recip_q[7:0]});
-        end
-      end
-
-      if (int'(cycle) >= 2 && int'(cycle) < 2 + MAX_RX * 2 / FILT_MULTS) begin
-        for (int u = 0; u < FILT_MULTS; u++) begin
-          scaled_q[scaled_item_q[u][3:1]][scaled_item_q[u][0]] <=
-              (scaled_t'(scaled_high_q[u]) <<< 8) + scaled_t'(scaled_low_q[u]);
-        end
-      end
-
-      if (cycle == 4'd6) begin
-        scaled_len_q <= 6'(bit_length64(64'(magnitude_or)));
-      end
-
-      if (cycle == 4'd7) begin
-        int shift;
-        int mant_shift;
-        shift = int'(st_q.gram_len) + int'(st_q.pivot_exp) - int'(st_q.grid_shift) - 9 -
-            (int'(scaled_len_q) - 14);
-        if (shift < 0) shift = 0;
-        if (shift > 63) shift = 63;
-        row_shift_q <= 6'(shift);
-
-        // A left shift past 20 saturates every nonzero mantissa anyway, so it stops there.
-        // The register holds the right shift of the mantissa moved up by 21 bits.
-        mant_shift = int'(st_q.gram_len) + int'(st_q.pivot_exp) - int'(st_q.grid_shift) - 9 - shift;
-        if (mant_shift < -20) mant_shift = -20;
-        if (mant_shift > 40) mant_shift = 40;
-        mant_shift_q <= 6'(20 + mant_shift);
-      end
-
-      // Mantissas over two cycles: twice the shifted value and its clamp, then the round
-      if (cycle == 4'd8) begin
-        st_q.filt_exp[LEVEL] <= row_shift_q;
-        for (int r = 0; r < MAX_RX; r++) begin
-          for (int part = 0; part < 2; part++) begin
-            logic signed [55:0] halves;
-            halves = (56'(scaled_q[r][part]) <<< 21) >>> mant_shift_q;
-            mant_high_q[r][part] <= halves >= 56'sd65535;
-            mant_low_q[r][part] <= halves <= -56'sd65538;
-            mant_halves_q[r][part] <= 18'(halves);
-          end
-        end
-      end
+      // Filter row from dsd_qr_filter: its shift in cycle 8, its mantissas in cycle 9
+      if (cycle == 4'd8) st_q.filt_exp[LEVEL] <= filter_exp;
 
       if (cycle == CYCLE_W'(FILT_FLAG_CYCLE)) begin
-        for (int r = 0; r < MAX_RX; r++) begin
-          for (int part = 0; part < 2; part++) begin
-            logic signed [15:0] mant;
-            if (mant_high_q[r][part]) mant = 16'sh7FFF;
-            else if (mant_low_q[r][part]) mant = -16'sh8000;
-            else mant = 16'(($signed(mant_halves_q[r][part]) + 18'sd1) >>> 1);
-            if (part == 0) st_q.filt[LEVEL][r].re <= mant;
-            else st_q.filt[LEVEL][r].im <= mant;
-            if (in_use && !dropped && (mant_high_q[r][part] || mant_low_q[r][part])) begin
-              st_q.num_flag <= 1'b1;
-            end
-          end
-        end
+        st_q.filt[LEVEL] <= filter_mant;
+        if (in_use && !dropped && filter_clipped) st_q.num_flag <= 1'b1;
       end
     end
+  end
+
+  // Operands of the filter row
+  always_comb begin
+    filter_row   = st_q.subst[LEVEL];
+    filter_recip = recip;
+    filter_base  = 8'(int'(st_q.gram_len) + int'(st_q.pivot_exp) - int'(st_q.grid_shift) - 9);
   end
 
   // The last diagonal is written by the end of cycle 12, so the pivot can be chosen in
@@ -585,6 +508,7 @@ module dsd_qr_update
   always_comb begin
     if (LEVEL < MAX_LAYERS - 1) out_state = move_to_front(remaining_state, pivot_q);
     else out_state = st_q;
+    out_state = live_fields(out_state, 3 + 2 * LEVEL);
   end
   assign out_valid = valid_q;
 

@@ -39,8 +39,11 @@ endif
 # Units with wide ports need more of the die's edge than one layer pair of
 # a die at the usual utilisation gives: the LLR unit takes the results of
 # all 16 engines (20,325 port bits with the iterative fields), and the QR
-# frames pass the whole group state (over 8,000). At 30 % the LLR unit's
-# edge has 17,260 positions on the two pairs, so its die is drawn at 18 %.
+# frames pass the whole group state (12,517 to 14,493 port bits). At 30 % the
+# LLR unit's edge has 17,260 positions on the two pairs, so its die is drawn
+# at 18 %. Scaled from that by the square root of the cell count, the last
+# QR update frame (about 17,000 cells, 13,092 port bits) would have about
+# 13,000 positions at 30 %, so the QR frames are drawn at 25 %.
 pnr_wide_ports = dsd_llr dsd_qr_scale dsd_qr_gram dsd_qr_solve dsd_qr_update
 ifneq ($(filter $(DESIGN_NAME),$(pnr_wide_ports)),)
 export CORE_UTILIZATION = 30
@@ -49,6 +52,9 @@ export IO_PLACER_V = M5 M7
 endif
 ifeq ($(DESIGN_NAME),dsd_llr)
 export CORE_UTILIZATION = 18
+endif
+ifneq ($(filter $(DESIGN_NAME),dsd_qr_scale dsd_qr_gram dsd_qr_solve dsd_qr_update),)
+export CORE_UTILIZATION = 25
 endif
 
 # The engine and the rotation are laid out whole, past the cell limit. Their

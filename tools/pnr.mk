@@ -9,18 +9,19 @@ PNR_CELL_LIMIT ?= 40000
 EQ_BUDGET_S ?= 3600
 
 # Units laid out whole, and the QR unit, which is past the 40,000-cell limit
-# of a whole layout, by its frames. dsd_rotate and dsd_engine are past the
-# limit too and are not in UNITS: dsd_rotate has neither parts nor a size
-# parameter, and the engine's parts are combinational and pass whole context
-# records (near 14,000 ports for dsd_node_metric, 44,687 for dsd_s1_engine),
-# so a layout of one alone is sized by its ports and times nothing of the
-# engine's cycle. Both are laid out whole, one at a time, with the limit
-# lifted on the command line:
+# of a whole layout, by its frames and the parts beside them (the Gram
+# frame's sums, and the filter row that serves every update frame). dsd_rotate
+# and dsd_engine are past the limit too and are not in UNITS: dsd_rotate has
+# neither parts nor a size parameter, and the engine's parts are combinational
+# and pass whole context records (near 14,000 ports for dsd_node_metric, 44,687
+# for dsd_s1_engine), so a layout of one alone is sized by its ports and times
+# nothing of the engine's cycle. Both are laid out whole, one at a time, with
+# the limit lifted on the command line:
 #   make pnr-unit UNIT=dsd_engine PNR_CELL_LIMIT=125000
 #   make pnr-unit UNIT=dsd_rotate PNR_CELL_LIMIT=70000
 PNR_UNITS ?= dsd_regs dsd_job_proc dsd_input_buf dsd_dispatch dsd_llr \
   dsd_classifier dsd_rob dsd_packer dsd_health
-PNR_QR_PARTS ?= dsd_qr_scale dsd_qr_gram \
+PNR_QR_PARTS ?= dsd_qr_scale dsd_qr_gram dsd_qr_gram_sum dsd_qr_filter \
   $(foreach level,0 1 2 3,dsd_qr_solve@LEVEL=$(level) dsd_qr_update@LEVEL=$(level))
 UNITS ?= $(PNR_UNITS) $(PNR_QR_PARTS)
 

@@ -275,6 +275,10 @@ Point                       Observed (checker: expression)                      
                             four candidates
 ``zero_column``             QR: a group without input erasure taken with a        ``zero_column``,
                             column below NT all zero                              ``intf_zero_tiny``
+``zero_column_nr8``         QR: such a group at NR = 8, the column zero on all    ``qr``
+                            eight rows
+``nr_change``               QR: a group taken with another NR than the group      ``qr``
+                            taken before it
 ``qam256_beside_qpsk``      dispatcher: a decided, resumed or re-run task with a  ``intf_256_qpsk``
                             desired 256-QAM level and an interferer level decided
                             QPSK
@@ -1020,6 +1024,10 @@ Rows        Killed   Proved equivalent                      Waived    Make targe
 =========== ======== ====================================== ========= ====================
 44          39       4 (M06, M08, M28 and M43)              1 (M30)   ``make mutants``
 =========== ======== ====================================== ========= ====================
+
+These figures are from the last whole run. M30 has since left the table,
+because the QR filter row now picks its operands a cycle ahead and the line is
+gone. M29 moved with its line into ``dsd_qr_gram_lane``.
 
 The latest draw added M40 to M47 for the RTL of iterative detection: three
 rows in the a-priori path, one in the input buffer with its drain allowance

@@ -6,6 +6,7 @@ module tb_qr;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int RANDOM_GROUPS = 1500;
   localparam int INTERVAL = 16;
+  localparam string NR_COVER_POINTS[2] = '{"zero_column_nr8", "nr_change"};
 
   typedef enum int {
     CH_RAYLEIGH,
@@ -1214,6 +1215,14 @@ module tb_qr;
         stray_row_groups == 0) begin
       $error("tb_qr: a case at eight antennas was never exercised");
       errors++;
+    end
+    foreach (NR_COVER_POINTS[n]) begin
+      $display("tb_qr: checker cover point %s hit %0d times", NR_COVER_POINTS[n],
+               dsd_cover_pkg::count(NR_COVER_POINTS[n]));
+      if (dsd_cover_pkg::count(NR_COVER_POINTS[n]) == 0) begin
+        $error("tb_qr: checker cover point %s never hit", NR_COVER_POINTS[n]);
+        errors++;
+      end
     end
     if (erased_ill == 0 || erased_numeric == 0 || zero_column_checked == 0 ||
         tiny_huge_checked == 0) begin

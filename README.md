@@ -46,10 +46,11 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
   (the exact bound is in `doc/interface.rst`), and the samples may lead by the
   256-entry y FIFO.
 - Regularized sorted QR (LDL of the Gram matrix of [H; σI], reciprocal square
-  root by digit recurrence), one 4x4 group every 16 cycles, standard and
-  modified ordering, relative ill-conditioning test, saturation flags, and a
-  per-level factor for the search's child order. Its error against floating
-  point is bounded in `doc/qr.rst` ("Precision").
+  root by digit recurrence), one group of four or eight receive antennas by
+  up to four layers every 16 cycles, standard and modified ordering, relative
+  ill-conditioning test, saturation flags, and a per-level factor for the
+  search's child order. Its error against floating point is bounded in
+  `doc/qr.rst` ("Precision").
 - Rotation of four REs per group, tag allocation in RE order, RE store and
   dispatcher with an erasure bypass.
 - 16 engines, each with four contexts on one node pipeline and one visit per
@@ -140,11 +141,13 @@ requirements let a layout take whole, so `make pnr` lays out the design unit by
 unit from one `syn/pnr/config.mk` and one `syn/pnr/dsd_pnr.sdc`. Units under
 40,000 cells are laid out whole. The QR unit is laid out as its frames
 (`dsd_qr_scale`, `dsd_qr_gram`, and `dsd_qr_solve` and `dsd_qr_update` at each
-level). The rotation (63,594 cells) and the engine (about 124,000 cells) are
-laid out whole although they are past that limit. The rotation has no parts
-and no size parameter, and the engine's sub-modules hold no registers and pass
-whole context records (tens of thousands of ports each), so a layout of one of
-them alone would time nothing of the engine's cycle. `make pnr` lays out the
+level) and the parts placed beside them (`dsd_qr_gram_sum`, and
+`dsd_qr_filter`, one layout for all four levels). The rotation (63,594 cells)
+and the engine (about 124,000 cells) are laid out whole although they are past
+that limit. The rotation has no parts and no size parameter, and the engine's
+sub-modules hold no registers and pass whole context records (tens of
+thousands of ports each), so a layout of one of them alone would time nothing
+of the engine's cycle. `make pnr` lays out the
 units and frames, and the two whole units run as `make pnr-unit
 UNIT=dsd_engine PNR_CELL_LIMIT=125000` and `make pnr-unit UNIT=dsd_rotate
 PNR_CELL_LIMIT=70000`, followed by `make pnr-report UNITS="dsd_engine
@@ -181,6 +184,9 @@ pnr-report`). The rows of `dsd_regs`, `dsd_job_proc`, `dsd_input_buf`,
 the design with iterative detection, run with SYNTH_THREADS=3 and
 PNR_CORES=3. The classifier, the reorder buffer, the packer, the QR frames and
 the engine were not laid out again, so their rows are from earlier layouts.
+The QR rows describe the frames for four receive antennas. The frames and
+parts for eight antennas have not been laid out. Synthesized alone
+(`make synth-unit UNIT=<part>`), they have 12,106 to 32,052 cells.
 The register file's and the LLR unit's ports need more edge than their cells'
 area gives, so their dies are drawn at 30 % and 18 % utilisation. The proofs
 hold every x of a reference strictly, and no reference has one. Cell counts include the hold buffers, which are many because
@@ -205,14 +211,14 @@ hold.
 | fuzzed jobs checked against the model (seed 1; 2,081 drawn, 939 of them interference jobs, 844 of those checked; 569 iterative jobs, 490 of those checked; 176 abandoned by resets before they sent a beat; 345 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 22 status writes failing after a failed descriptor fetch; 60 runs of lost packets in a row, k = 1 to 9: 7, 4, 3, 5, 1, 1, 4, 3 and 32, every job with the code of the interface chapter's table, and 32 recoveries past the window; stale packets on the channel and sample streams at ages 1, 32,767, 32,768, 65,527 and others: 12, 20, 20, 20 and 68; a-priori packets 21 short, 21 long, 21 cut by a start bit, 11 lost, with a lost start bit or made stale, 73 stale copies ahead, 211 strays during plain jobs, 142 jobs with bytes of -128, 9 with APRI_SCALE = 0) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | iterative detection in the block, the same REs and priors as `make apri-measure`: I_E of the extrinsic bytes and sign BER of L_D at I_A 0.2, 0.5 and 0.8 (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 6.94e-4 | `make apri-ber` |
 | iterative detection on the model, BER test's REs with a-priori LLRs at I_A 0.2, 0.5 and 0.8: extrinsic information I_E and sign BER of L_D (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 7.0e-4 | `make apri-measure` |
-| QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
+| QR unit interval and latency, at NR = 4 and NR = 8 | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
 | node visits per busy engine cycle, random load / cap-60 load | 1 | 0.953 / 0.963 | `make test` (`engine`) |
 | issue slots beyond the visits of any RE, not counting the passes that prepare an extended level (plain, decided, extended, re-run and resumed runs) | at most 2 | 2 (1 for extended runs) | `make test` (`engine`) |
 | line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 98.70 % of lines, 97.79 % of branches (12 and 18 points excluded), every required cover point of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 44 rows (30 drawn across the units, three of them replaced when their lines were gone, 3 for the health counters, 3 for the classifier and 8 for the RTL of iterative detection): 39 killed, M06, M08, M28 and M43 proved equivalent with eqy, M30 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 44 rows (30 drawn across the units, three of them replaced when their lines were gone, 3 for the health counters, 3 for the classifier and 8 for the RTL of iterative detection): 39 killed, M06, M08, M28 and M43 proved equivalent with eqy, M30 waived. M30 has since left the table because its line is gone | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 124,242 cells, −84.0 ps (missed), +18.2 ps (run with SYNTH_THREADS=3) | `make synth-engine` |
-| QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
+| QR unit alone: cells, setup slack, hold slack | met | 247,396 cells, +3.6 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | register file alone: cells, setup slack, hold slack | met | 1,847 cells, +1124.1 ps, +28.9 ps | `make synth-unit UNIT=dsd_regs` |
 | job processor alone: cells, setup slack, hold slack | met | 3,668 cells, +339.5 ps, +26.0 ps | `make synth-unit UNIT=dsd_job_proc` |
 | input buffer alone: cells, setup slack, hold slack | met | 29,175 cells, +53.6 ps, +6.5 ps | `make synth-unit UNIT=dsd_input_buf` |
@@ -222,7 +228,7 @@ hold.
 | health counters alone: cells, setup slack, hold slack | met | 7,627 cells, +116.9 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,260,224 cells, −352.8 ps (missed, inside an engine; −49.9 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (62 s) | `make gls` |
-| unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
+| unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout), the QR frames' rows from before eight antennas | `make pnr`, `make pnr-report` |
 
 The syntheses of single units from the register file to the health counters,
 and `make synth`, ran with SYNTH_THREADS=3.

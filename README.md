@@ -247,6 +247,17 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
 
 ## Known issues
 
+- After a start beat for the other NR, the input buffer stops the other
+  streams as it does after a framing error, so a beat that arrives on another
+  stream in the cycle after the mismatched start beat is still taken for the
+  job. The reference model ends the job's input on every stream in the cycle
+  of the mismatched start beat, so there the other stream's drain allowance
+  can be one beat below the model's. The mismatched stream itself takes
+  nothing after its start beat. The unit test checks the allowance only where
+  the other stream has not started (`make test`, `input_buf`).
+- At NR = 8 the y FIFO's entry grows from 129 to 258 bits, and the FIFO takes
+  10 fakeregfile_128x64 tiles instead of 6. The one-port fakeram macros would
+  take fewer, but the FIFO writes and reads in the same cycle.
 - Setup timing of the whole design is not closed before layout. `make synth`
   (16 engines, SYNTH_THREADS=3) gives −352.8 ps (total −24.9 ns) at the slow
   corner, from the side record of stage 1 into stage 2 inside one engine. One

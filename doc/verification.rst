@@ -293,6 +293,10 @@ Point                       Observed (checker: expression)                      
                             four candidates
 ``zero_column``             QR: a group without input erasure taken with a        ``zero_column``,
                             column below NT all zero                              ``intf_zero_tiny``
+``zero_column_nr8``         QR: such a group at NR = 8, the column zero on all    ``qr``
+                            eight rows
+``nr_change``               QR: a group taken with another NR than the group      ``qr``
+                            taken before it
 ``qam256_beside_qpsk``      dispatcher: a decided, resumed or re-run task with a  ``intf_256_qpsk``
                             desired 256-QAM level and an interferer level decided
                             QPSK
@@ -562,6 +566,24 @@ drain allowance cleared by a d = 0 start    ``input_buf``
 and by reset, saturated at 2^20 - 1
 READY low on both streams for longer than   ``input_buf``
 INPUT_TIMEOUT
+every phase above again at NR = 8, with     ``input_buf``
+1 + 3·NR channel beats per PRB, NR/4
+sample beats per RE and the lead of NR = 8
+jobs of both NR mixed, clean and with       ``input_buf``
+every error kind
+start beat for the other NR on the channel  ``input_buf``
+stream, the sample stream and both, in both
+directions, with short packets and
+rejected jobs beside it, the chapter's
+example with its drain allowances, and a
+held next-job beat at the other NR
+sample packet cut between an RE's two       ``input_buf``
+beats by TLAST, a start bit, a time-out, an
+abort and a reset
+14-symbol, 273-PRB job at NR = 8 whole and  ``input_buf``
+cut by a time-out (allowance 90,727), and a
+rejected 2 x 273 job at NR = 8 cut after
+1,000 sample beats (allowance 12,104)
 abort with every reorder entry in use       ``abort_full``, ``rob``
 abort closing with an empty beat            ``abort_closed``, ``packer``
 bus error on fetch and on status write      ``bus_error``, ``job_proc``
@@ -1047,6 +1069,10 @@ Rows        Killed   Proved equivalent                      Waived    Make targe
 47          39       7 (M06, M08, M28, M43, M49, M50,       1 (M30)   ``make mutants``
                      M51)
 =========== ======== ====================================== ========= ====================
+
+These figures are from the last whole run. M30 has since left the table,
+because the QR filter row now picks its operands a cycle ahead and the line is
+gone. M29 moved with its line into ``dsd_qr_gram_lane``.
 
 An earlier draw added M40 to M47 for the RTL of iterative detection: three
 rows in the a-priori path, one in the input buffer with its drain allowance

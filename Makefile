@@ -89,14 +89,21 @@ test: model-selftest cases
 	  $(UNIT_TESTS) $(TOP_TESTS) $(TARGET_TESTS)
 
 cases: $(CASES)/slot/.done $(CASES)/slot_cap/.done $(CASES)/ber/.done $(CASES)/ber_t40/.done \
-  $(CASES)/classifier/.done $(CASES)/intf_symbol/.done
+  $(CASES)/classifier/.done $(CASES)/intf_symbol/.done \
+  $(CASES)/slot_nr8/.done $(CASES)/ber_nr8/.done $(CASES)/classifier_nr8/.done
 
 $(CASES)/%/.done: dv/gen/dsd_cases.py dv/tests/cases/ber_snr.txt
 	python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*
 	touch $@
 
+# Cases at eight receive antennas take the operating point of 8x4 16-QAM
+NR8_CASES = $(CASES)/slot_nr8/.done $(CASES)/ber_nr8/.done
+$(NR8_CASES): $(CASES)/%/.done: dv/gen/dsd_cases.py dv/tests/cases/ber_snr_nr8.txt
+	python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*
+	touch $@
+
 # One BLAS thread: the exhaustive search runs small products, which threads only slow down
-INTF_CASES = $(CASES)/classifier/.done $(CASES)/intf_symbol/.done
+INTF_CASES = $(CASES)/classifier/.done $(CASES)/intf_symbol/.done $(CASES)/classifier_nr8/.done
 $(INTF_CASES): $(CASES)/%/.done: dv/gen/dsd_cases.py dv/gen/intf_cases.py dv/gen/classify_float.py
 	OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 python3 dv/gen/dsd_cases.py $* --out $(CASES)/$*
 	touch $@

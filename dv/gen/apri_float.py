@@ -112,7 +112,7 @@ def maxlog_map(case, prior, lmax, batch_groups=16):
                 shape[1 + l] = count
                 shape[1 + m] = count
                 quad += table.reshape(shape)
-        y = case.y[res].reshape(n, dsd_cases.GROUP_RES, dsd_cases.NUM_RX)
+        y = case.y[res].reshape(n, dsd_cases.GROUP_RES, case.nr)
         z = np.einsum("grl,ger->gel", np.conj(h), y)
         sigma2 = case.sigma2[np.arange(start * dsd_cases.GROUP_RES, stop * dsd_cases.GROUP_RES) //
                              dsd_cases.RES_PER_PRB].reshape(n, dsd_cases.GROUP_RES).astype(float)

@@ -49,7 +49,7 @@ def extended_tuples(desired_mods, cand_sets):
 
 def ml_interferer_mods(h, y, desired_mods, cand_sets):
     """Modulation of every interferer at the exhaustive ML point of each RE.
-    h is NUM_RX x NT for the REs of one channel group, y is REs x NUM_RX. The
+    h is NR x NT for the REs of one channel group, y is REs x NR. The
     metric is |y - Hx|^2 over desired points of their own modulation and
     interferer points from the union of their candidates."""
     symbols, mods = extended_tuples(desired_mods, cand_sets)

@@ -13,7 +13,9 @@ MOD_NAMES = ["QPSK", "16QAM", "64QAM", "256QAM"]
 RES_PER_PRB = 12
 GROUP_RES = 4
 GROUPS_PER_PRB = 3
-NUM_RX = 4
+RX_PER_BEAT = 4
+NR_CODE = {4: 0, 8: 1}
+CHAN_HEADER_NR_BIT = 33
 
 
 def bits_per_symbol(mod):
@@ -29,18 +31,18 @@ def constellation(mod):
     return nrSymbolModulate(bits.reshape(-1), MOD_NAMES[mod]).reshape(-1)
 
 
-def rayleigh(rng, count, nt, corr):
-    """count channels of NUM_RX x nt, unit-power entries, exponential correlation
+def rayleigh(rng, count, nt, corr, nr=4):
+    """count channels of nr x nt, unit-power entries, exponential correlation
     corr at both ends (0 gives i.i.d.)."""
-    g = (rng.standard_normal((count, NUM_RX, nt)) +
-         1j * rng.standard_normal((count, NUM_RX, nt))) / np.sqrt(2.0)
+    g = (rng.standard_normal((count, nr, nt)) +
+         1j * rng.standard_normal((count, nr, nt))) / np.sqrt(2.0)
     if corr == 0.0:
         return g
     def root(n):
         r = corr ** np.abs(np.subtract.outer(np.arange(n), np.arange(n)))
         w, v = np.linalg.eigh(r)
         return v @ np.diag(np.sqrt(np.maximum(w, 0.0))) @ v.conj().T
-    return root(NUM_RX) @ g @ root(nt)
+    return root(nr) @ g @ root(nt)
 
 
 def quantise(values):
@@ -51,11 +53,13 @@ def quantise(values):
 
 
 class Case:
-    """One job of stimulus: nt layers of one modulation over sym_count x prb_count PRBs."""
+    """One job of stimulus: nt layers of one modulation over sym_count x prb_count PRBs,
+    received on nr antennas."""
 
     def __init__(self, nt, mod, sym_count, prb_count, snr_db, seed, amp=2048.0, corr=0.0,
-                 declared_snr_db=None):
+                 declared_snr_db=None, nr=4):
         self.nt = nt
+        self.nr = nr
         self.mod = mod
         self.sym_count = sym_count
         self.prb_count = prb_count
@@ -69,7 +73,7 @@ class Case:
         q = bits_per_symbol(mod)
 
         # channel per group of four subcarriers, quantised
-        h = rayleigh(rng, groups, nt, corr) * amp
+        h = rayleigh(rng, groups, nt, corr, nr) * amp
         self.h_re, self.h_im = quantise(h)
         self.h = self.h_re + 1j * self.h_im
 
@@ -80,8 +84,8 @@ class Case:
         declared = noise_var if declared_snr_db is None else nt * amp * amp / (
             10.0 ** (declared_snr_db / 10.0))
         self.sigma2 = np.full(prbs, max(1, int(round(declared))), dtype=np.int64)
-        n = (rng.standard_normal((res, NUM_RX)) +
-             1j * rng.standard_normal((res, NUM_RX))) * np.sqrt(noise_var / 2.0)
+        n = (rng.standard_normal((res, nr)) +
+             1j * rng.standard_normal((res, nr))) * np.sqrt(noise_var / 2.0)
         h_of_re = np.repeat(self.h, GROUP_RES, axis=0)
         y = np.einsum("erl,el->er", h_of_re, x) + n
         self.y_re, self.y_im = quantise(y)
@@ -100,7 +104,7 @@ class Case:
     def descriptor(self, seq, t1, b, llr_scale, lmax):
         words = [0] * 16
         words[0] = seq & 0xFFFF
-        words[1] = self.nt | (self.nt << 4)
+        words[1] = self.nt | (self.nt << 4) | (NR_CODE[self.nr] << 10)
         for l in range(4):
             words[1] |= self.mod << (16 + 2 * l)
         words[2] = (self.sym_count << 4) | (self.prb_count << 17)
@@ -111,33 +115,14 @@ class Case:
         return words
 
     def write(self, folder, seq, t1, b, llr_scale, lmax, ml_labels=None):
-        """Hex files for $readmemh, one beat or RE per line: desc.hex (16 words),
-        chan.hex (header and matrix beats), rx.hex, bits.hex and ml.hex (labels,
-        layer l in bits 8l and up)."""
+        """Hex files for $readmemh, one stream beat per line: desc.hex (16 words),
+        chan.hex (header and matrix beats), rx.hex (NR/4 beats per RE), bits.hex
+        and ml.hex (one RE per line, layer l in bits 8l and up)."""
         os.makedirs(folder, exist_ok=True)
-
-        def word32(re, im):
-            return ((int(im) & 0xFFFF) << 16) | (int(re) & 0xFFFF)
-
         with open(os.path.join(folder, "desc.hex"), "w") as f:
             for w in self.descriptor(seq, t1, b, llr_scale, lmax):
                 f.write(f"{w:08x}\n")
-        with open(os.path.join(folder, "chan.hex"), "w") as f:
-            for p in range(self.sym_count * self.prb_count):
-                header = int(self.sigma2[p]) | ((seq & 0xFFFF) << 48)
-                f.write(f"{header:032x}\n")
-                for g in range(p * GROUPS_PER_PRB, (p + 1) * GROUPS_PER_PRB):
-                    for r in range(NUM_RX):
-                        beat = 0
-                        for l in range(self.nt):
-                            beat |= word32(self.h_re[g, r, l], self.h_im[g, r, l]) << (32 * l)
-                        f.write(f"{beat:032x}\n")
-        with open(os.path.join(folder, "rx.hex"), "w") as f:
-            for e in range(self.res):
-                beat = 0
-                for r in range(NUM_RX):
-                    beat |= word32(self.y_re[e, r], self.y_im[e, r]) << (32 * r)
-                f.write(f"{beat:032x}\n")
+        write_streams(folder, self, seq)
         with open(os.path.join(folder, "bits.hex"), "w") as f:
             for w in self.label_words(self.labels):
                 f.write(f"{int(w):08x}\n")
@@ -145,6 +130,34 @@ class Case:
             with open(os.path.join(folder, "ml.hex"), "w") as f:
                 for w in self.label_words(ml_labels):
                     f.write(f"{int(w):08x}\n")
+
+
+def word32(re, im):
+    return ((int(im) & 0xFFFF) << 16) | (int(re) & 0xFFFF)
+
+
+def write_streams(folder, case, seq):
+    """chan.hex and rx.hex of a case with h_re, h_im, y_re, y_im, sigma2 and nr.
+    The NR bit goes on every header and on no sample beat, since the sample
+    start bit and its TUSER are the testbench's to set."""
+    nr_bit = NR_CODE[case.nr] << CHAN_HEADER_NR_BIT
+    with open(os.path.join(folder, "chan.hex"), "w") as f:
+        for p in range(case.sym_count * case.prb_count):
+            header = int(case.sigma2[p]) | ((seq & 0xFFFF) << 48) | nr_bit
+            f.write(f"{header:032x}\n")
+            for g in range(p * GROUPS_PER_PRB, (p + 1) * GROUPS_PER_PRB):
+                for r in range(case.nr):
+                    beat = 0
+                    for l in range(case.nt):
+                        beat |= word32(case.h_re[g, r, l], case.h_im[g, r, l]) << (32 * l)
+                    f.write(f"{beat:032x}\n")
+    with open(os.path.join(folder, "rx.hex"), "w") as f:
+        for e in range(case.res):
+            for first in range(0, case.nr, RX_PER_BEAT):
+                beat = 0
+                for r in range(RX_PER_BEAT):
+                    beat |= word32(case.y_re[e, first + r], case.y_im[e, first + r]) << (32 * r)
+                f.write(f"{beat:032x}\n")
 
 
 def candidate_set(nt, mod):
@@ -183,7 +196,7 @@ def ml_detect(case, batch_groups=32):
                 shape[1 + l] = count
                 shape[1 + m] = count
                 quad += table.reshape(shape)
-        y = case.y[start * GROUP_RES:stop * GROUP_RES].reshape(n, GROUP_RES, NUM_RX)
+        y = case.y[start * GROUP_RES:stop * GROUP_RES].reshape(n, GROUP_RES, case.nr)
         z = np.einsum("grl,ger->gel", np.conj(h), y)
         metric = np.broadcast_to(quad[:, None], (n, GROUP_RES) + (count,) * nt).copy()
         for l in range(nt):
@@ -257,13 +270,18 @@ LMAX = 20 * 64
 LMAX_NO_PRUNE = 1000 * 64
 
 
+def default_snr_file(nr):
+    name = "ber_snr.txt" if nr == 4 else f"ber_snr_nr{nr}.txt"
+    return os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", name)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("kind", choices=["ber", "ber_t40", "slot", "slot_cap", "classifier",
-                                         "intf_symbol"])
+                                         "intf_symbol", "ber_nr8", "slot_nr8", "classifier_nr8"])
     parser.add_argument("--out", required=True, help="case folder to write")
-    parser.add_argument("--snr-file", default=os.path.join(
-        os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases", "ber_snr.txt"))
+    parser.add_argument("--snr-file", default=None,
+                        help="operating point (default: ber_snr.txt, or ber_snr_nr8.txt at NR = 8)")
     # Stage 1 can end early at low SNR. The run that should spend every RE's
     # cap therefore uses correlated antennas and headers that claim a sigma^2
     # far below the real noise. With the ML metric the model's ber_case gives
@@ -278,31 +296,38 @@ def main():
                         help="OFDM symbols of a slot case (12 for the target)")
     args = parser.parse_args()
 
-    if args.kind in ("classifier", "intf_symbol"):
+    kind = args.kind
+    nr = 8 if kind.endswith("_nr8") else 4
+    kind = kind[:-len("_nr8")] if nr == 8 else kind
+
+    if kind in ("classifier", "intf_symbol"):
         import intf_cases
-        if args.kind == "classifier":
-            intf_cases.classifier_case(args.out)
+        if kind == "classifier":
+            intf_cases.classifier_case(args.out, nr=nr)
         else:
             intf_cases.symbol_case(args.out)
         return 0
 
-    snr = read_snr(args.snr_file)
-    if args.kind in ("ber", "ber_t40"):
-        # 7 symbols of 240 PRBs: 20,160 REs of 4x4 16-QAM, the same REs for both budgets
-        t1, b = (T1, B) if args.kind == "ber" else (T1_LONG, B_LONG)
-        case = Case(4, 1, 7, 240, snr, BER_SEED)
+    snr = read_snr(args.snr_file or default_snr_file(nr))
+    if kind in ("ber", "ber_t40"):
+        # 7 symbols of 240 PRBs: 20,160 REs of NR x 4 16-QAM, the same REs for both budgets
+        t1, b = (T1, B) if kind == "ber" else (T1_LONG, B_LONG)
+        case = Case(4, 1, 7, 240, snr, BER_SEED, nr=nr)
         ml = ml_detect(case)
+        spots = [0, 1, 777, case.res - 1]
+        if not np.array_equal(ml[spots], ml_detect_direct(case, spots)):
+            raise SystemExit("exhaustive ML differs between its two forms")
         errors, bits = bit_errors(case, ml)
         case.write(args.out, SEQ, t1, b, LLR_SCALE, LMAX, ml_labels=ml)
         print(f"{args.kind} case: snr_db={snr:.3f} res={case.res} ml_ber={errors / bits:.6f} "
               f"t1={t1} b={b}")
     else:
         # a full slot: 12 data symbols of 273 PRBs, four 64-QAM layers
-        at_cap = args.kind == "slot_cap"
+        at_cap = kind == "slot_cap"
         case_snr = args.cap_snr if at_cap else snr
         case = Case(4, 2, args.symbols, 273, case_snr, SLOT_SEED,
                     corr=args.cap_corr if at_cap else 0.0,
-                    declared_snr_db=args.cap_declared_snr if at_cap else None)
+                    declared_snr_db=args.cap_declared_snr if at_cap else None, nr=nr)
         case.write(args.out, SEQ, T1, B, LLR_SCALE, LMAX_NO_PRUNE if at_cap else LMAX)
         print(f"slot case: snr_db={case_snr:.3f} res={case.res}")
     return 0

@@ -5,8 +5,8 @@ import os
 import numpy as np
 
 import classify_float
-from dsd_cases import (GROUP_RES, GROUPS_PER_PRB, NUM_RX, RES_PER_PRB, bits_per_symbol,
-                       constellation, quantise, rayleigh)
+from dsd_cases import (GROUP_RES, GROUPS_PER_PRB, NR_CODE, RES_PER_PRB, bits_per_symbol,
+                       constellation, quantise, rayleigh, write_streams)
 
 # The setting of the thesis, section 4.2: NS = NI = 2 at equal power, 16-QAM
 # desired, each interferer QPSK or 16-QAM with equal probability, 16 to 19 dB
@@ -29,7 +29,8 @@ class IntfCase:
     sets. snr_db gives one SNR per symbol, per receive antenna over all layers."""
 
     def __init__(self, desired_mods, cand, sym_count, prb_count, snr_db, seed, group_prbs,
-                 vote_n, vbias, amp=2048.0):
+                 vote_n, vbias, amp=2048.0, nr=4):
+        self.nr = nr
         self.desired_mods = list(desired_mods)
         self.cand = list(cand)
         self.ns = len(desired_mods)
@@ -63,7 +64,7 @@ class IntfCase:
             self.layer_mods[:, self.ns + i] = self.group_mods[re_group, i]
 
         # channel per group of four subcarriers, quantised
-        h = rayleigh(rng, groups, self.nt, 0.0) * amp
+        h = rayleigh(rng, groups, self.nt, 0.0, nr) * amp
         self.h_re, self.h_im = quantise(h)
         self.h = self.h_re + 1j * self.h_im
 
@@ -82,8 +83,8 @@ class IntfCase:
         noise_var = self.nt * amp * amp / (10.0 ** (snr / 10.0))
         self.sigma2 = np.repeat(np.maximum(1, np.round(noise_var)).astype(np.int64), prb_count)
         re_noise = np.repeat(noise_var, prb_count * RES_PER_PRB)
-        n = (rng.standard_normal((res, NUM_RX)) + 1j * rng.standard_normal(
-            (res, NUM_RX))) * np.sqrt(re_noise / 2.0)[:, None]
+        n = (rng.standard_normal((res, nr)) + 1j * rng.standard_normal(
+            (res, nr))) * np.sqrt(re_noise / 2.0)[:, None]
         h_of_re = np.repeat(self.h, GROUP_RES, axis=0)
         y = np.einsum("erl,el->er", h_of_re, x) + n
         self.y_re, self.y_im = quantise(y)
@@ -96,7 +97,7 @@ class IntfCase:
     def descriptor(self, seq, t1, b, llr_scale, lmax):
         words = [0] * 16
         words[0] = seq & 0xFFFF
-        words[1] = self.nt | (self.ns << 4) | (self.ni << 8)
+        words[1] = self.nt | (self.ns << 4) | (self.ni << 8) | (NR_CODE[self.nr] << 10)
         for l in range(self.ns):
             words[1] |= self.desired_mods[l] << (16 + 2 * l)
         for i in range(self.ni):
@@ -115,29 +116,10 @@ class IntfCase:
         floating-point decisions in [1:0] and [3:2], the modulations sent in [5:4]
         and [7:6], the voters in [15:8] and V_i(m) in bits 16 + 6(4i + m) up."""
         os.makedirs(folder, exist_ok=True)
-
-        def word32(re, im):
-            return ((int(im) & 0xFFFF) << 16) | (int(re) & 0xFFFF)
-
         with open(os.path.join(folder, "desc.hex"), "w") as f:
             for w in self.descriptor(seq, t1, b, llr_scale, lmax):
                 f.write(f"{w:08x}\n")
-        with open(os.path.join(folder, "chan.hex"), "w") as f:
-            for p in range(self.sym_count * self.prb_count):
-                header = int(self.sigma2[p]) | ((seq & 0xFFFF) << 48)
-                f.write(f"{header:032x}\n")
-                for g in range(p * GROUPS_PER_PRB, (p + 1) * GROUPS_PER_PRB):
-                    for r in range(NUM_RX):
-                        beat = 0
-                        for l in range(self.nt):
-                            beat |= word32(self.h_re[g, r, l], self.h_im[g, r, l]) << (32 * l)
-                        f.write(f"{beat:032x}\n")
-        with open(os.path.join(folder, "rx.hex"), "w") as f:
-            for e in range(self.res):
-                beat = 0
-                for r in range(NUM_RX):
-                    beat |= word32(self.y_re[e, r], self.y_im[e, r]) << (32 * r)
-                f.write(f"{beat:032x}\n")
+        write_streams(folder, self, seq)
         with open(os.path.join(folder, "bits.hex"), "w") as f:
             for e in range(self.res):
                 word = 0
@@ -156,11 +138,11 @@ class IntfCase:
                     f.write(f"{line:016x}\n")
 
 
-def classifier_case(out, symbols=8, prbs=273):
+def classifier_case(out, symbols=8, prbs=273, nr=4):
     """The classifier target: SNR from 16 to 19 dB across the symbols."""
     snr = np.linspace(16.0, 19.0, symbols)
     case = IntfCase([1, 1], [QPSK_16QAM, QPSK_16QAM], symbols, prbs, snr, CLASSIFIER_SEED,
-                    GROUP_PRBS, VOTE_N, VBIAS)
+                    GROUP_PRBS, VOTE_N, VBIAS, nr=nr)
     classify_float.check_rule()
 
     # a few REs through the plain search as well
@@ -174,7 +156,7 @@ def classifier_case(out, symbols=8, prbs=273):
     groups = classify_float.classify(case)
     case.write(out, SEQ, T1, B, LLR_SCALE, LMAX, groups)
     right = sum(g["decision"][i] == g["sent"][i] for g in groups for i in range(case.ni))
-    print(f"classifier case: {len(groups)} groups, {case.res} REs, snr_db {snr[0]:.1f} to "
+    print(f"classifier case: NR = {nr}, {len(groups)} groups, {case.res} REs, snr_db {snr[0]:.1f} to "
           f"{snr[-1]:.1f}, floating-point decisions equal to the modulation sent "
           f"{right} of {len(groups) * case.ni}")
 

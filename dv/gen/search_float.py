@@ -119,18 +119,18 @@ def main():
     parser.add_argument("--groups", type=int, default=2000,
                         help="channel groups of the BER case to use, four REs each")
     parser.add_argument("--caps", default="20,30,40,100000")
+    parser.add_argument("--nr", type=int, choices=[4, 8], default=4, help="receive antennas")
     parser.add_argument("--snr-file", default=None)
     args = parser.parse_args()
 
-    snr_file = args.snr_file or dsd_cases.os.path.join(
-        dsd_cases.os.path.dirname(dsd_cases.os.path.abspath(__file__)), "..", "tests",
-        "cases", "ber_snr.txt")
-    case = dsd_cases.Case(4, 1, 7, 240, dsd_cases.read_snr(snr_file), dsd_cases.BER_SEED)
+    snr_file = args.snr_file or dsd_cases.default_snr_file(args.nr)
+    case = dsd_cases.Case(4, 1, 7, 240, dsd_cases.read_snr(snr_file), dsd_cases.BER_SEED,
+                          nr=args.nr)
     case.h = case.h[:args.groups]
     case.y = case.y[:args.groups * dsd_cases.GROUP_RES]
     case.labels = case.labels[:args.groups * dsd_cases.GROUP_RES]
     ml_errors, bits = dsd_cases.bit_errors(case, dsd_cases.ml_detect(case))
-    print(f"{case.res} REs, exhaustive ML BER {ml_errors / bits:.5f}")
+    print(f"{case.res} REs of {case.nr}x4 16-QAM, exhaustive ML BER {ml_errors / bits:.5f}")
     for t1 in (int(c) for c in args.caps.split(",")):
         errors, _ = dsd_cases.bit_errors(case, detect(case, t1))
         print(f"T1={t1}: BER {errors / bits:.5f}, ratio to ML {errors / ml_errors:.3f}")

@@ -774,7 +774,7 @@ class test_apri_timeout;
     job.exp_code = STATUS_INPUT_TIMEOUT;
     job.mark_missing_from(2 * RES_PER_PRB);
     job.mark_apri_missing_from(8 * AXIS_BYTES);
-    stall(job, 2 * BEATS_PER_PRB, -1, 8);
+    stall(job, 2 * CHAN_BEATS_NR4, -1, 8);
     apri_steps::submit_fed(apri_steps::iterative(3, apri_steps::random_mods(), 1, 1, 18.0));
     kick();
     run_until_done();

@@ -29,6 +29,7 @@ package tb_top_expect_pkg;
       cfg.ns = 3'(job.ns);
       cfg.ni = 2'(job.ni);
       cfg.order_modified = job.order[0];
+      cfg.nr8 = job.job_nr() == 8;
       for (int l = 0; l < MAX_LAYERS; l++) cfg.mod[l] = mod_e'(job.mod[l]);
       cfg.cand = 8'(job.cand);
       cfg.sym_first = SYM_W'(job.sym_first);
@@ -107,8 +108,9 @@ package tb_top_expect_pkg;
         if (job.sat[prb_index]) input_erase[ERASE_SATURATED] = 1'b1;
         group.erase  = input_erase;
         group.sigma2 = job.sigma2[prb_index];
-        for (int r = 0; r < NUM_RX; r++) begin
-          for (int l = 0; l < MAX_LAYERS; l++) group.h[r][l] = job.h_beat[g*NUM_RX+r][32*l+:32];
+        group.nr8 = job.nr == 8;
+        for (int r = 0; r < job.nr; r++) begin
+          for (int l = 0; l < MAX_LAYERS; l++) group.h[r][l] = job.h_row(g, r)[32*l+:32];
         end
         dsd_model_qr(group, cfg, ILL_COND_W'(ill_cond), qr_out);
         for (int s = 0; s < GROUP_RES; s++) begin
@@ -118,7 +120,8 @@ package tb_top_expect_pkg;
           bit saturated;
           re = g * GROUP_RES + s;
           rx = '0;
-          for (int r = 0; r < NUM_RX; r++) rx.y[r] = job.y_beat[re][32*r+:32];
+          rx.nr8 = job.nr == 8;
+          for (int r = 0; r < job.nr; r++) rx.y[r] = job.y_word(re, r);
           dsd_model_rotate(qr_out, rx, 3'(job.nt), ybar, saturated);
           job.model_erase[re] = (qr_out.erase != 0) || (input_erase != 0) || saturated;
           for (int i = 0; i < count; i++) job.model_llr[re*count+i] = 8'h00;
@@ -315,8 +318,9 @@ package tb_top_expect_pkg;
         if (job.sat[prb_index]) input_erase[ERASE_SATURATED] = 1'b1;
         group.erase  = input_erase;
         group.sigma2 = job.sigma2[prb_index];
-        for (int r = 0; r < NUM_RX; r++) begin
-          for (int l = 0; l < MAX_LAYERS; l++) group.h[r][l] = job.h_beat[g*NUM_RX+r][32*l+:32];
+        group.nr8 = job.nr == 8;
+        for (int r = 0; r < job.nr; r++) begin
+          for (int l = 0; l < MAX_LAYERS; l++) group.h[r][l] = job.h_row(g, r)[32*l+:32];
         end
         dsd_model_qr(group, cfg, ILL_COND_W'(ill_cond), qr_out);
         job.model_dropped_levels += $countones(qr_out.drop);
@@ -326,7 +330,8 @@ package tb_top_expect_pkg;
           bit saturated;
           re = g * GROUP_RES + s;
           rx = '0;
-          for (int r = 0; r < NUM_RX; r++) rx.y[r] = job.y_beat[re][32*r+:32];
+          rx.nr8 = job.nr == 8;
+          for (int r = 0; r < job.nr; r++) rx.y[r] = job.y_word(re, r);
           entry[re].qr_out = qr_out;
           dsd_model_rotate(qr_out, rx, 3'(job.nt), entry[re].ybar, saturated);
           entry[re].erased = (qr_out.erase != 0) || (input_erase != 0) || saturated;

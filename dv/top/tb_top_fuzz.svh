@@ -7,6 +7,8 @@ localparam longint FUZZ_DRAIN_LIMIT = 50_000;
 localparam int FUZZ_MAX_DUMPS = 12;
 localparam int FUZZ_INTF_PERCENT = 50;
 localparam int FUZZ_APRI_PERCENT = 30;
+localparam int FUZZ_NR8_PERCENT = 40;
+localparam int FUZZ_NR_MISMATCH_PERCENT = 6;
 
 typedef struct {
   logic [AXIS_W-1:0] data;
@@ -39,6 +41,7 @@ class fuzz_run;
 
   // what the stimulus says about each RE
   bit framing;
+  bit nr_mismatch;
   bit must_erase[];
   bit shifted[];
   bit damaged;
@@ -101,6 +104,8 @@ int fuzz_apri_drawn = 0;
 int fuzz_apri_checked = 0;
 int fuzz_apri_turn = 0;
 int fuzz_apri_age_turn = 0;
+int fuzz_nr8_drawn = 0;
+int fuzz_nr8_checked = 0;
 // Jobs drawn plain only. A run of lost packets holds up a job while the sender
 // sends on, so an a-priori packet more than W jobs ahead of it would be
 // dropped as stale, which the table of lost packets does not foresee.
@@ -257,6 +262,7 @@ class fuzz_steps;
     job.vote_n = rng.range(0, 255);
     job.vbias = rng.range(0, 255);
     job.group_prbs = rng.range(0, 511);
+    job.nr = rng.chance(FUZZ_NR8_PERCENT) ? 8 : 4;
     if (rng.chance(FUZZ_INTF_PERCENT)) fuzz_shape_intf(job);
     if (!fuzz_plain_only && rng.chance(FUZZ_APRI_PERCENT)) begin
       job.apri = 1;
@@ -334,7 +340,7 @@ class fuzz_steps;
       run.faults = {run.faults, " desc:APRI_SCALE"};
       return;
     end
-    choice = rng.range(0, 18);
+    choice = rng.range(0, 19);
     if (job.ni > 0 && (choice inside {[5 : 6], [15 : 18]})) begin
       fuzz_malform_intf(run, choice);
       return;
@@ -407,9 +413,14 @@ class fuzz_steps;
         job.cand = 0;
         field = "CAND_UNUSED";
       end
-      default: begin
+      18: begin
         if (job.nt < 4) job.b[3] = rng.chance(50) ? 0 : rng.range(9, 15);
         field = "B_UNUSED";
+      end
+      default: begin
+        // the packets stay as built, at either NR
+        job.nr_code = rng.range(2, 3);
+        field = "NR";
       end
     endcase
     fuzz_note({"desc_", field});
@@ -597,8 +608,10 @@ class fuzz_steps;
     int prbs;
     int choice;
     int k;
+    int chan_beats;
     string name;
     job    = run.job;
+    chan_beats = job.chan_beats_per_prb();
     pkt    = chan ? job.chan_pkt : job.rx_pkt;
     size   = pkt.size();
     prbs   = job.num_prbs();
@@ -634,8 +647,9 @@ class fuzz_steps;
       3: begin
         // a start bit inside the packet with this job's own number, so that
         // the rest is a stale packet for the next job
-        if (chan) k = rng.range(1, prbs - 1) * BEATS_PER_PRB;
+        if (chan) k = rng.range(1, prbs - 1) * chan_beats;
         else pkt[k].user[16:1] = 16'(job.seq);
+        if (!chan) pkt[k].user[RX_TUSER_NR_BIT] = (job.rx_send_nr() == 8);
         pkt[k].user[0] = 1'b1;
         name = "extra_start";
       end
@@ -655,10 +669,10 @@ class fuzz_steps;
         if (!chan) begin
           name = "stale_copy";
         end else if (choice == 7) begin
-          pkt[rng.range(1, prbs-1)*BEATS_PER_PRB].user[1] = 1'b0;
+          pkt[rng.range(1, prbs-1)*chan_beats].user[1] = 1'b0;
           name = "header_clear";
         end else begin
-          pkt[rng.range(1, BEATS_PER_PRB-1)+BEATS_PER_PRB*rng.range(0, prbs-1)].user[1] = 1'b1;
+          pkt[rng.range(1, chan_beats-1)+chan_beats*rng.range(0, prbs-1)].user[1] = 1'b1;
           name = "header_set";
         end
       end
@@ -688,6 +702,11 @@ class fuzz_steps;
     endcase
     if (chan) run.chan_touched = 1;
     else run.rx_touched = 1;
+    // a cut that leaves the first beat of an eight-antenna RE taken alone
+    if (!chan && job.rx_beats_per_re() > 1 && k % 2 == 1 &&
+        (name == "short" || name == "extra_tlast" || name == "extra_start")) begin
+      fuzz_note({"rx_cut_in_re_", name});
+    end
     if (name == "lost" || name == "lost_start" || name == "stale_own") begin
       if (chan) run.waits_chan = 1;
       else run.waits_rx = 1;
@@ -923,29 +942,37 @@ class fuzz_steps;
     int res;
     int chan_taken;
     int rx_taken;
+    int chan_beats;
+    int rows;
+    int per_re;
     job = run.job;
     res = job.num_res();
+    chan_beats = job.chan_beats_per_prb();
+    rows = job.chan_send_nr();
+    per_re = job.rx_beats_per_re();
     run.must_erase = new[res];
     run.shifted = new[res];
     foreach (run.must_erase[r]) begin
-      run.must_erase[r] = run.framing;
+      run.must_erase[r] = run.framing || run.nr_mismatch;
       run.shifted[r] = 0;
     end
 
-    // beats of each packet taken before it ends or is found misframed
+    // beats of each packet taken before it ends or is found misframed; a
+    // sample packet cut inside an RE leaves that RE missing
     chan_taken = 0;
-    for (int i = 0; i < job.chan_pkt.size() && i < job.num_prbs() * BEATS_PER_PRB; i++) begin
+    for (int i = 0; i < job.chan_pkt.size() && i < job.num_prbs() * chan_beats; i++) begin
       if (i > 0 && job.chan_pkt[i].user[0]) break;
-      if (job.chan_pkt[i].user[1] != (i % BEATS_PER_PRB == 0)) break;
+      if (job.chan_pkt[i].user[1] != (i % chan_beats == 0)) break;
       chan_taken++;
       if (job.chan_pkt[i].last) break;
     end
     rx_taken = 0;
-    for (int i = 0; i < job.rx_pkt.size() && i < res; i++) begin
+    for (int i = 0; i < job.rx_pkt.size() && i < res * per_re; i++) begin
       if (i > 0 && job.rx_pkt[i].user[0]) break;
       rx_taken++;
       if (job.rx_pkt[i].last) break;
     end
+    rx_taken = rx_taken / per_re;
     if (job.ni > 0) intf_mark_weak(job);
     else mark_weak_columns(job);
     for (int g = 0; g < job.num_prbs() * GROUPS_PER_PRB; g++) begin
@@ -954,21 +981,28 @@ class fuzz_steps;
       int last_beat;
       bit group_shifted;
       unit = g / GROUPS_PER_PRB;
-      last_beat = unit * BEATS_PER_PRB + 1 + NUM_RX * (g % GROUPS_PER_PRB) + NUM_RX - 1;
+      last_beat = unit * chan_beats + 1 + rows * (g % GROUPS_PER_PRB) + rows - 1;
       group_shifted = 0;
       if (last_beat < chan_taken) begin
-        header = unit * BEATS_PER_PRB;
+        header = unit * chan_beats;
         if (job.chan_pkt[header].data[32:0] != run.chan_clean[header].data[32:0]) group_shifted = 1;
-        for (int b = last_beat - NUM_RX + 1; b <= last_beat; b++) begin
+        for (int b = last_beat - rows + 1; b <= last_beat; b++) begin
           if (job.chan_pkt[b].data != run.chan_clean[b].data) group_shifted = 1;
         end
       end
       for (int s = 0; s < GROUP_RES; s++) begin
         int re;
+        bit re_shifted;
         re = g * GROUP_RES + s;
+        re_shifted = 0;
+        if (re < rx_taken) begin
+          for (int b = re * per_re; b < (re + 1) * per_re; b++) begin
+            if (job.rx_pkt[b].data != run.rx_clean[b].data) re_shifted = 1;
+          end
+        end
         if (last_beat >= chan_taken || re >= rx_taken) begin
           run.must_erase[re] = 1;
-        end else if (group_shifted || job.rx_pkt[re].data != run.rx_clean[re].data) begin
+        end else if (group_shifted || re_shifted) begin
           run.shifted[re] = 1;
         end else if (job.erase_missing[re] || job.sigma2[unit] == 0 || job.sat[unit]) begin
           run.must_erase[re] = 1;
@@ -1001,6 +1035,36 @@ class fuzz_steps;
     end
   endfunction
 
+  // The sender's NR against the descriptor's on one stream or both. The
+  // packet is sent whole at the other NR, or at the job's own length with
+  // only the start beat's bit wrong.
+  static function void fuzz_nr_mismatch(fuzz_run run);
+    tb_job job;
+    int other;
+    int streams;
+    bit whole;
+    string name;
+    job = run.job;
+    other = (job.nr == 8) ? 4 : 8;
+    streams = rng.range(0, 2);
+    whole = rng.chance(50);
+    if (whole) begin
+      if (streams != 1) job.chan_nr = other;
+      if (streams != 0) job.rx_nr = other;
+      job.build_chan_packet();
+      job.build_rx_packet();
+    end else begin
+      if (streams != 1) job.chan_pkt[0].data[CHAN_HEADER_NR_BIT] = (other == 8);
+      if (streams != 0) job.rx_pkt[0].user[RX_TUSER_NR_BIT] = (other == 8);
+    end
+    run.nr_mismatch = 1;
+    run.damaged = 1;
+    name = $sformatf("nr_mismatch_%s_%0d_to_%0d%s", (streams == 0) ? "chan" : (streams == 1) ? "rx" : "both",
+                     job.nr, other, whole ? "" : "_bit");
+    fuzz_note(name);
+    run.faults = {run.faults, " ", name};
+  endfunction
+
   static function fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit near_chan_ok,
                                         bit near_rx_ok, bit keep_chan_start, bit keep_rx_start,
                                         bit end_tlast, bit near_apri_ok, bit clean = 0);
@@ -1013,13 +1077,24 @@ class fuzz_steps;
     run.job = job;
     fuzz_shape(job);
     fuzz_data(run);
+    if (faults_allowed && !stall && !end_tlast && rng.chance(FUZZ_NR_MISMATCH_PERCENT)) begin
+      fuzz_nr_mismatch(run);
+    end
     run.chan_clean = job.chan_pkt;
     run.rx_clean   = job.rx_pkt;
     if (job.apri) fuzz_apri_drawn++;
+    if (job.nr == 8) fuzz_nr8_drawn++;
     if (stall && job.num_prbs() > 1) begin
+      int stall_beat;
       run.stall_unit = rng.range(1, job.num_prbs() - 1);
-      job.chan_pkt[run.stall_unit*BEATS_PER_PRB].delay = FUZZ_STALL;
-      job.rx_pkt[run.stall_unit*RES_PER_PRB].delay = FUZZ_STALL;
+      stall_beat = job.rx_beat_of(run.stall_unit * RES_PER_PRB);
+      // at eight antennas the stall sometimes falls between an RE's two beats
+      if (job.rx_beats_per_re() > 1 && rng.chance(50)) begin
+        stall_beat++;
+        fuzz_note("stall_in_re");
+      end
+      job.chan_pkt[job.chan_beat_of(run.stall_unit)].delay = FUZZ_STALL;
+      job.rx_pkt[stall_beat].delay = FUZZ_STALL;
       run.faults = {run.faults, $sformatf(" stall:unit%0d", run.stall_unit)};
       fuzz_note("stall");
     end else if (end_tlast) begin
@@ -1060,6 +1135,10 @@ class fuzz_steps;
       fuzz_intf_drawn++;
       fuzz_note("intf_job");
     end
+    if (job.nr == 8 && !run.tb_reject) begin
+      if (job.ni > 0) fuzz_note("nr8_intf_job");
+      if (job.apri) fuzz_note("nr8_apri_job");
+    end
     return run;
   endfunction
 
@@ -1074,7 +1153,7 @@ class fuzz_steps;
     if (reserved_bits) begin
       // APRI_SCALE ([23:16] of word 5) is a reserved field only in a plain job
       run.desc[0][31:17] = 15'(rng.next32());
-      run.desc[1] |= rng.next32() & 32'h0000_EC88;
+      run.desc[1] |= rng.next32() & 32'h0000_E088;
       run.desc[2][31:26] = 6'(rng.next32());
       run.desc[5][31:24] = 8'(rng.next32());
       run.desc[5][15:9]  = 7'(rng.next32());
@@ -1458,6 +1537,7 @@ class fuzz_steps;
       fuzz_by_code[code]++;
       fuzz_checked++;
       if (run.job.apri && !run.tb_reject) fuzz_apri_checked++;
+      if (run.job.nr == 8 && !run.tb_reject) fuzz_nr8_checked++;
       fuzz_next_check++;
     end
   endfunction
@@ -1632,6 +1712,7 @@ class fuzz_steps;
       again.shifted = new[old.shifted.size()];
       again.faults = old.faults;
       again.framing = old.framing;
+      again.nr_mismatch = old.nr_mismatch;
       again.rerun = 1;
       again.resent = 1;
       foreach (again.desc[w]) desc[32*w+:32] = again.desc[w];
@@ -2039,7 +2120,7 @@ class test_fuzz extends fuzz_steps;
       fail($sformatf("%0d LLR packets without a job", fuzz_packets.size()));
 
     codes = "";
-    for (int c = 0; c <= STATUS_ABORTED; c++)
+    for (int c = 0; c <= STATUS_NR_MISMATCH; c++)
       codes = {codes, $sformatf(" code%0d=%0d", c, fuzz_by_code[c])};
     $display("RESULT fuzz drawn=%0d checked=%0d%s hangs=%0d unflagged_corrupted_llrs=%0d", fuzz_drawn,
              fuzz_checked, codes, fuzz_hangs, fuzz_unflagged);
@@ -2048,6 +2129,9 @@ class test_fuzz extends fuzz_steps;
              "abandoned=%0d rule_only=%0d failed=%0d llrs=%0d", fuzz_abandoned, fuzz_rule_only,
              fuzz_failed_runs, fuzz_llrs_compared));
     $display("RESULT fuzz_resent jobs=%0d framing_error=%0d", fuzz_resent, fuzz_resent_framing);
+    $display("RESULT fuzz_nr8 drawn=%0d checked=%0d mismatch=%0d cut_in_re=%0d stall_in_re=%0d",
+             fuzz_nr8_drawn, fuzz_nr8_checked, fuzz_count_part("nr_mismatch_"),
+             fuzz_count_part("rx_cut_in_re_"), fuzz_count("stall_in_re"));
     $display("RESULT fuzz_apri drawn=%0d checked=%0d %s %s", fuzz_apri_drawn, fuzz_apri_checked,
              $sformatf("short=%0d long=%0d extra_start=%0d lost=%0d lost_start=%0d stale_own=%0d",
                        fuzz_count("apri_short"), fuzz_count("apri_long"), fuzz_count("apri_extra_start"),
@@ -2089,6 +2173,12 @@ class test_fuzz extends fuzz_steps;
     if (total >= 150 && 5 * fuzz_apri_drawn < fuzz_drawn) begin
       fail($sformatf("only %0d of %0d jobs drawn iterative", fuzz_apri_drawn, fuzz_drawn));
     end
+    if (total >= 150 && 10 * fuzz_nr8_drawn < 3 * fuzz_drawn) begin
+      fail($sformatf("only %0d of %0d jobs drawn at eight receive antennas", fuzz_nr8_drawn, fuzz_drawn));
+    end
+    if (total >= 150 && (fuzz_count_part("nr_mismatch_") == 0 || fuzz_count_part("rx_cut_in_re_") == 0)) begin
+      fail("fuzz never drew an NR mismatch or a cut inside an eight-antenna RE");
+    end
 
     // every kind of event must have been drawn in a run of this size
     if (total >= 150) begin
@@ -2114,7 +2204,9 @@ class test_fuzz extends fuzz_steps;
           "apri_long",
           "apri_stale_copy",
           "apri_stray_own",
-          "apri_stray_stale"
+          "apri_stray_stale",
+          "nr8_intf_job",
+          "nr8_apri_job"
       };
       foreach (needed[n]) if (fuzz_count(needed[n]) == 0) fail({"fuzz never drew ", needed[n]});
       if (fuzz_count_part("lost_tlast_end") == 0) fail("fuzz never drew a lost TLAST at a batch end");
@@ -2164,7 +2256,8 @@ class test_fuzz extends fuzz_steps;
           "I_N",
           "I_G",
           "I_CAND",
-          "I_BUDGET"
+          "I_BUDGET",
+          "NR"
       };
       string apri_kinds[] = '{
           "apri_extra_start",

@@ -425,8 +425,8 @@ task automatic health_directed_jobs();
   job.sigma2[2] = 0;
   job.sat[1] = 1;
   job.build_chan_packet();
-  while (job.chan_pkt.size() > 2 * BEATS_PER_PRB + 1) void'(job.chan_pkt.pop_back());
-  job.chan_pkt[2*BEATS_PER_PRB].last = 1;
+  while (job.chan_pkt.size() > 2 * CHAN_BEATS_NR4 + 1) void'(job.chan_pkt.pop_back());
+  job.chan_pkt[2*CHAN_BEATS_NR4].last = 1;
   for (int s = RES_PER_PRB; s < 2 * RES_PER_PRB; s++) job.erase_missing[s] = 1;
   job.mark_missing_from(2 * RES_PER_PRB);
   job.exp_code = STATUS_LENGTH_ERROR;
@@ -467,15 +467,15 @@ task automatic health_timeout_jobs();
   tb_job job;
   job = plain_job(4, 1, 4, 1, 25.0);
   job.rx_pkt[2*RES_PER_PRB].delay = 850;
-  job.chan_pkt[2*BEATS_PER_PRB].delay = 850;
+  job.chan_pkt[2*CHAN_BEATS_NR4].delay = 850;
   job.mark_missing_from(2 * RES_PER_PRB);
   job.exp_code = STATUS_INPUT_TIMEOUT;
   submit(job);
   health_push_desc(job);
-  for (int i = 0; i < 2 * BEATS_PER_PRB; i++) health_push_chan(job.chan_pkt[i]);
+  for (int i = 0; i < 2 * CHAN_BEATS_NR4; i++) health_push_chan(job.chan_pkt[i]);
   for (int i = 0; i < 2 * RES_PER_PRB; i++) health_push_rx(job.rx_pkt[i]);
   dsd_model_pkg::dsd_model_input_timeout(health_jobs.size() - 1);
-  for (int i = 2 * BEATS_PER_PRB; i < job.chan_pkt.size(); i++) health_push_chan(job.chan_pkt[i]);
+  for (int i = 2 * CHAN_BEATS_NR4; i < job.chan_pkt.size(); i++) health_push_chan(job.chan_pkt[i]);
   for (int i = 2 * RES_PER_PRB; i < job.rx_pkt.size(); i++) health_push_rx(job.rx_pkt[i]);
   health_submit(plain_job(2, 1, 2, 1, 25.0));
 endtask
@@ -645,8 +645,8 @@ task automatic health_clear_mid_traffic();
   rx_after = u_rx.accepted - rx_start;
   chan_after = u_chan.accepted - chan_start;
   cut = rx_after;
-  if (RES_PER_PRB * ((chan_after + BEATS_PER_PRB - 1) / BEATS_PER_PRB) > cut) begin
-    cut = RES_PER_PRB * ((chan_after + BEATS_PER_PRB - 1) / BEATS_PER_PRB);
+  if (RES_PER_PRB * ((chan_after + CHAN_BEATS_NR4 - 1) / CHAN_BEATS_NR4) > cut) begin
+    cut = RES_PER_PRB * ((chan_after + CHAN_BEATS_NR4 - 1) / CHAN_BEATS_NR4);
   end
   if (cut > job_x.num_res()) cut = job_x.num_res();
   u_rx.limit = -1;

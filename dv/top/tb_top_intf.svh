@@ -86,11 +86,11 @@ function automatic void intf_mark_weak(tb_job job);
     for (int l = 0; l < job.ns; l++) begin
       real energy;
       energy = 0.0;
-      for (int r = 0; r < NUM_RX; r++) begin
+      for (int r = 0; r < job.nr; r++) begin
         real h_re;
         real h_im;
-        h_re = real'($signed(job.h_beat[g*NUM_RX+r][32*l+:16]));
-        h_im = real'($signed(job.h_beat[g*NUM_RX+r][32*l+16+:16]));
+        h_re = real'($signed(job.h_row(g, r)[32*l+:16]));
+        h_im = real'($signed(job.h_row(g, r)[32*l+16+:16]));
         energy += h_re * h_re + h_im * h_im;
       end
       if (energy < 0.95 * limit) begin

@@ -1,12 +1,13 @@
 // Channel-lead tests of tb_top: the channel stream ahead of the samples
 
-// Channel beats of a job that the block takes with `samples` of its samples
-// counted (interface chapter, Input packets and jobs), capped at the packet
-function automatic int lead_bound(int samples, int packet_beats);
+// Channel beats of a job that the block takes with the samples of `samples`
+// REs counted (interface chapter, Input packets and jobs), capped at the packet
+function automatic int lead_bound(int samples, int packet_beats, int nr = 4);
   int group;
   int beats;
   group = samples / GROUP_RES;
-  beats = BEATS_PER_PRB * (group / GROUPS_PER_PRB) + NUM_RX * (group % GROUPS_PER_PRB) + 31;
+  if (nr == 8) beats = CHAN_BEATS_NR8 * (group / GROUPS_PER_PRB) + 8 * (group % GROUPS_PER_PRB) + 34;
+  else beats = CHAN_BEATS_NR4 * (group / GROUPS_PER_PRB) + 4 * (group % GROUPS_PER_PRB) + 31;
   return (beats < packet_beats) ? beats : packet_beats;
 endfunction
 
@@ -36,7 +37,7 @@ task automatic lead_gate_ahead(int chan_base, int rx_base, int prbs);
   u_rx.limit = rx_base;
   while (released < prbs) begin
     @(posedge clk);
-    while (released < prbs && u_chan.accepted - chan_base >= BEATS_PER_PRB * (released + 1)) begin
+    while (released < prbs && u_chan.accepted - chan_base >= CHAN_BEATS_NR4 * (released + 1)) begin
       released++;
     end
     u_rx.limit = rx_base + RES_PER_PRB * released;
@@ -75,6 +76,7 @@ endclass
 // of samples at a time, and counts the cycles in which the block refused a
 // channel beat while the samples were held back. A sample counts from the
 // second cycle after it is taken, so the channel moves on two cycles later.
+// Samples are counted in whole REs, NR/4 beats each.
 task automatic lead_send_at(tb_job job, int extra, output int stalls);
   int chan_base;
   int rx_base;
@@ -83,7 +85,7 @@ task automatic lead_send_at(tb_job job, int extra, output int stalls);
   chan_base = u_chan.accepted;
   rx_base = u_rx.accepted;
   u_rx.limit = rx_base;
-  u_chan.limit = chan_base + lead_bound(0, job.chan_pkt.size()) + extra;
+  u_chan.limit = chan_base + lead_bound(0, job.chan_pkt.size(), job.nr) + extra;
   submit(job);
   kick();
   lead_wait(u_chan.accepted, chan_base + 1, 100_000, reached);
@@ -92,7 +94,7 @@ task automatic lead_send_at(tb_job job, int extra, output int stalls);
   sent   = 0;
   while (reached) begin
     int target;
-    target = lead_bound(sent, job.chan_pkt.size());
+    target = lead_bound(sent, job.chan_pkt.size(), job.nr);
     u_chan.limit = chan_base + target + extra;
     lead_stalls = 0;
     lead_measure = 1;
@@ -117,11 +119,14 @@ task automatic lead_send_at(tb_job job, int extra, output int stalls);
            target
            ));
     end
-    if (sent == job.rx_pkt.size()) break;
+    if (sent == job.num_res()) break;
     sent += GROUP_RES;
-    u_rx.limit = rx_base + sent;
-    lead_wait(u_rx.accepted, rx_base + sent, 5_000, reached);
-    if (!reached) fail($sformatf("samples stuck at %0d of %0d", u_rx.accepted - rx_base, sent));
+    u_rx.limit = rx_base + sent * job.rx_beats_per_re();
+    lead_wait(u_rx.accepted, rx_base + sent * job.rx_beats_per_re(), 5_000, reached);
+    if (!reached) begin
+      fail($sformatf("samples stuck at %0d beats of %0d", u_rx.accepted - rx_base,
+                     sent * job.rx_beats_per_re()));
+    end
     wait_cycles(2);
   end
   u_rx.limit   = -1;

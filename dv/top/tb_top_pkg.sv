@@ -3,6 +3,8 @@ package tb_top_pkg;
   import dsd_pkg::*;
 
   localparam int RES_PER_PRB = 12;
+  localparam int CHAN_BEATS_NR4 = 1 + MATRICES_PER_PRB * 4;
+  localparam int CHAN_BEATS_NR8 = 1 + MATRICES_PER_PRB * 8;
 
   // One stream beat as the sources send it
   typedef struct {
@@ -155,6 +157,14 @@ package tb_top_pkg;
     int apri_scale;
     logic [31:0] desc_words[16];
 
+    // Receive antennas of the data the front end produced (4 or 8). The
+    // descriptor's NR code and each stream's sender NR follow it unless set
+    // apart (not negative) for a mismatch or an invalid code.
+    int nr;
+    int nr_code;
+    int chan_nr;
+    int rx_nr;
+
     // modulation each layer is sent with (-1: its MOD entry), and per RE
     // when re_mod holds one entry per RE (layer l in bits 2l+1:2l)
     int tx_mod[MAX_LAYERS];
@@ -228,6 +238,10 @@ package tb_top_pkg;
       group_prbs = 0;
       apri = 0;
       apri_scale = 64;
+      nr = 4;
+      nr_code = -1;
+      chan_nr = -1;
+      rx_nr = -1;
       foreach (tx_mod[l]) tx_mod[l] = -1;
       reject = 0;
       has_packet = 1;
@@ -252,6 +266,51 @@ package tb_top_pkg;
 
     function int num_prbs();
       return sym_count * prb_count;
+    endfunction
+
+    function int desc_nr_code();
+      return (nr_code >= 0) ? nr_code : (nr == 8) ? int'(NR_CODE_8) : int'(NR_CODE_4);
+    endfunction
+
+    // NR that the block counts the job's beats in: eight for every code but 0
+    function int job_nr();
+      return (desc_nr_code() == int'(NR_CODE_4)) ? 4 : 8;
+    endfunction
+
+    function int chan_send_nr();
+      return (chan_nr > 0) ? chan_nr : nr;
+    endfunction
+
+    function int rx_send_nr();
+      return (rx_nr > 0) ? rx_nr : nr;
+    endfunction
+
+    // A valid code whose NR one stream's start beat contradicts
+    function bit nr_mismatch();
+      if (desc_nr_code() > int'(NR_CODE_8)) return 0;
+      return chan_send_nr() != job_nr() || rx_send_nr() != job_nr();
+    endfunction
+
+    function int chan_beats_per_prb();
+      return 1 + MATRICES_PER_PRB * chan_send_nr();
+    endfunction
+
+    function int rx_beats_per_re();
+      return rx_send_nr() / RX_PER_BEAT;
+    endfunction
+
+    // Beats of the data arrays per channel group row and per RE
+    function int y_beats_per_re();
+      return nr / RX_PER_BEAT;
+    endfunction
+
+    // Antenna r of RE re, and row r of group g's channel matrix
+    function logic [31:0] y_word(int re, int r);
+      return y_beat[re*y_beats_per_re()+r/RX_PER_BEAT][32*(r%RX_PER_BEAT)+:32];
+    endfunction
+
+    function logic [AXIS_W-1:0] h_row(int g, int r);
+      return h_beat[g*nr+r];
     endfunction
 
     // Layers sent in the LLR packet: the desired ones in interference mode
@@ -287,6 +346,7 @@ package tb_top_pkg;
       desc_words[1][2:0]  = 3'(nt);
       desc_words[1][6:4]  = 3'(ns);
       desc_words[1][9:8]  = 2'(ni);
+      desc_words[1][11:10] = NR_CODE_W'(desc_nr_code());
       desc_words[1][12]   = order[0];
       for (int l = 0; l < MAX_LAYERS; l++) desc_words[1][16+2*l+:2] = 2'(mod[l]);
       desc_words[1][31:24] = 8'(cand);
@@ -309,6 +369,7 @@ package tb_top_pkg;
       if (nt < 1 || nt > 4) return 1;
       if (ns < 1 || ns > nt) return 1;
       if (ni > 2 || ns + ni != nt) return 1;
+      if (desc_nr_code() > int'(NR_CODE_8)) return 1;
       for (int i = 0; i < ni; i++) if (set_size(cand >> (4 * i)) < 2) return 1;
       if (ni > 0 && (vote_n < 1 || vote_n > 64)) return 1;
       if (ni > 0 && (group_prbs < 1 || group_prbs > 273)) return 1;
@@ -329,8 +390,8 @@ package tb_top_pkg;
       groups = num_prbs() * GROUPS_PER_PRB;
       sigma2 = new[num_prbs()];
       sat = new[num_prbs()];
-      h_beat = new[groups * NUM_RX];
-      y_beat = new[num_res()];
+      h_beat = new[groups * nr];
+      y_beat = new[num_res() * y_beats_per_re()];
       tx_bits = new[num_res()];
       erase_missing = new[num_res()];
       erase_optional = new[num_res()];
@@ -339,19 +400,19 @@ package tb_top_pkg;
       foreach (erase_optional[r]) erase_optional[r] = 0;
     endfunction
 
-    // Rayleigh channel, random symbols and noise. Column l has amplitude
-    // col_amp[l] in input LSBs per unit-power symbol, snr_db is per receive
-    // antenna, and an extra undeclared layer of power interf_db relative to
-    // one layer can be added to y only.
+    // Rayleigh channel over nr antennas, random symbols and noise. Column l
+    // has amplitude col_amp[l] in input LSBs per unit-power symbol, snr_db is
+    // per receive antenna, and an extra undeclared layer of power interf_db
+    // relative to one layer can be added to y only.
     function void generate_random(tb_rng rng, real snr_db, real col_amp[MAX_LAYERS], real corr,
                                   real interf_db = -200.0);
-      real h_re[NUM_RX][MAX_LAYERS];
-      real h_im[NUM_RX][MAX_LAYERS];
+      real h_re[MAX_RX][MAX_LAYERS];
+      real h_im[MAX_RX][MAX_LAYERS];
       real signal_power;
       real noise_var;
       real interf_amp;
-      real i_re[NUM_RX];
-      real i_im[NUM_RX];
+      real i_re[MAX_RX];
+      real i_im[MAX_RX];
       int groups;
       alloc();
       groups = num_prbs() * GROUPS_PER_PRB;
@@ -370,7 +431,7 @@ package tb_top_pkg;
         for (int l = 0; l < MAX_LAYERS; l++) begin
           real prev_re;
           real prev_im;
-          for (int r = 0; r < NUM_RX; r++) begin
+          for (int r = 0; r < nr; r++) begin
             real g_re;
             real g_im;
             g_re = rng.gauss() * 0.7071067811865476;
@@ -385,7 +446,7 @@ package tb_top_pkg;
             h_im[r][l] = (l < nt) ? g_im * col_amp[l] : 0.0;
           end
         end
-        for (int r = 0; r < NUM_RX; r++) begin
+        for (int r = 0; r < nr; r++) begin
           logic [AXIS_W-1:0] beat;
           beat = '0;
           for (int l = 0; l < MAX_LAYERS; l++) begin
@@ -393,7 +454,7 @@ package tb_top_pkg;
             h_re[r][l] = real'($signed(beat[32*l+:16]));
             h_im[r][l] = real'($signed(beat[32*l+16+:16]));
           end
-          h_beat[g*NUM_RX+r] = beat;
+          h_beat[g*nr+r] = beat;
         end
         for (int s = 0; s < GROUP_RES; s++) begin
           int re;
@@ -425,12 +486,12 @@ package tb_top_pkg;
             x_im[l] = real'(axis_value(n, g_q)) * scale;
           end
           tx_bits[re] = bits;
-          for (int r = 0; r < NUM_RX; r++) begin
+          for (int r = 0; r < nr; r++) begin
             i_re[r] = rng.gauss() * 0.7071067811865476 * interf_amp;
             i_im[r] = rng.gauss() * 0.7071067811865476 * interf_amp;
           end
           beat = '0;
-          for (int r = 0; r < NUM_RX; r++) begin
+          for (int r = 0; r < nr; r++) begin
             real acc_re;
             real acc_im;
             real ns_amp;
@@ -441,21 +502,28 @@ package tb_top_pkg;
               acc_re += h_re[r][l] * x_re[l] - h_im[r][l] * x_im[l];
               acc_im += h_re[r][l] * x_im[l] + h_im[r][l] * x_re[l];
             end
-            beat[32*r+:32] = cplx_word(acc_re, acc_im);
+            beat[32*(r%RX_PER_BEAT)+:32] = cplx_word(acc_re, acc_im);
+            if (r % RX_PER_BEAT == RX_PER_BEAT - 1) begin
+              y_beat[re*y_beats_per_re()+r/RX_PER_BEAT] = beat;
+              beat = '0;
+            end
           end
-          y_beat[re] = beat;
         end
       end
     endfunction
 
-    // Channel packet: per PRB one header and three matrices of four beats
+    // Channel packet: per PRB one header and three matrices of one beat per
+    // antenna. A sender at another NR than the data repeats or leaves out rows.
     function void build_chan_packet();
+      int send_nr;
+      send_nr = chan_send_nr();
       chan_pkt.delete();
       for (int p = 0; p < num_prbs(); p++) begin
         beat_t hb;
         hb.data = '0;
         hb.data[31:0] = sigma2[p];
         hb.data[32] = sat[p];
+        hb.data[CHAN_HEADER_NR_BIT] = (send_nr == 8);
         hb.data[63:48] = 16'(seq);
         hb.last = 0;
         hb.user = '0;
@@ -463,9 +531,9 @@ package tb_top_pkg;
         hb.user[0] = (p == 0);
         hb.delay = 0;
         chan_pkt.push_back(hb);
-        for (int m = 0; m < GROUPS_PER_PRB * NUM_RX; m++) begin
+        for (int m = 0; m < GROUPS_PER_PRB * send_nr; m++) begin
           beat_t mb;
-          mb.data  = h_beat[p*GROUPS_PER_PRB*NUM_RX+m];
+          mb.data  = h_row(p * GROUPS_PER_PRB + m / send_nr, (m % send_nr) % nr);
           mb.last  = 0;
           mb.user  = '0;
           mb.delay = 0;
@@ -475,20 +543,36 @@ package tb_top_pkg;
       chan_pkt[chan_pkt.size()-1].last = 1;
     endfunction
 
+    // Sample packet: NR/4 beats per RE, antennas 0 to 3 first
     function void build_rx_packet();
+      int per_re;
+      per_re = rx_beats_per_re();
       rx_pkt.delete();
       for (int r = 0; r < num_res(); r++) begin
-        beat_t yb;
-        yb.data = y_beat[r];
-        yb.last = (r == num_res() - 1);
-        yb.user = '0;
-        if (r == 0) begin
-          yb.user[0] = 1'b1;
-          yb.user[16:1] = 16'(seq);
+        for (int b = 0; b < per_re; b++) begin
+          beat_t yb;
+          yb.data = y_beat[r*y_beats_per_re()+b%y_beats_per_re()];
+          yb.last = (r == num_res() - 1) && (b == per_re - 1);
+          yb.user = '0;
+          if (r == 0 && b == 0) begin
+            yb.user[0] = 1'b1;
+            yb.user[16:1] = 16'(seq);
+            yb.user[RX_TUSER_NR_BIT] = (rx_send_nr() == 8);
+          end
+          yb.delay = 0;
+          rx_pkt.push_back(yb);
         end
-        yb.delay = 0;
-        rx_pkt.push_back(yb);
       end
+    endfunction
+
+    // First sample beat of RE re in the packet as built
+    function int rx_beat_of(int re);
+      return re * rx_beats_per_re();
+    endfunction
+
+    // First channel beat of PRB unit p in the packet as built
+    function int chan_beat_of(int p);
+      return p * chan_beats_per_prb();
     endfunction
 
     function void build_packets();

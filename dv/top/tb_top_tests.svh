@@ -40,11 +40,11 @@ function automatic void mark_weak_columns(tb_job job);
     for (int l = 0; l < job.nt; l++) begin
       real energy;
       energy = 0.0;
-      for (int r = 0; r < NUM_RX; r++) begin
+      for (int r = 0; r < job.nr; r++) begin
         real h_re;
         real h_im;
-        h_re = real'($signed(job.h_beat[g*NUM_RX+r][32*l+:16]));
-        h_im = real'($signed(job.h_beat[g*NUM_RX+r][32*l+16+:16]));
+        h_re = real'($signed(job.h_row(g, r)[32*l+:16]));
+        h_im = real'($signed(job.h_row(g, r)[32*l+16+:16]));
         energy += h_re * h_re + h_im * h_im;
       end
       if (energy < 0.95 * limit) flagged = 1;
@@ -349,7 +349,7 @@ class test_extra_tlast;
     submit(job);
     submit(plain_job(3, 1, 2, 1, 25.0));
     job = plain_job(2, 1, 3, 1, 25.0);
-    job.chan_pkt[BEATS_PER_PRB-1].last = 1;
+    job.chan_pkt[CHAN_BEATS_NR4-1].last = 1;
     job.mark_missing_from(RES_PER_PRB);
     job.exp_code = STATUS_LENGTH_ERROR;
     submit(job);
@@ -423,8 +423,8 @@ class test_short_long;
     submit(job);
     // short channel packet
     job = plain_job(2, 1, 3, 1, 25.0);
-    while (job.chan_pkt.size() > BEATS_PER_PRB) void'(job.chan_pkt.pop_back());
-    job.chan_pkt[BEATS_PER_PRB-1].last = 1;
+    while (job.chan_pkt.size() > CHAN_BEATS_NR4) void'(job.chan_pkt.pop_back());
+    job.chan_pkt[CHAN_BEATS_NR4-1].last = 1;
     job.mark_missing_from(RES_PER_PRB);
     job.exp_code = STATUS_LENGTH_ERROR;
     submit(job);
@@ -527,7 +527,7 @@ class test_sigma_spread;
     noisy.prb_count = 2;
     noisy.generate_random(rng, 0.0, '{1024.0, 1024.0, 1024.0, 1024.0}, 0.0);
     job.sigma2[1] = noisy.sigma2[1];
-    for (int i = GROUPS_PER_PRB * NUM_RX; i < 2 * GROUPS_PER_PRB * NUM_RX; i++)
+    for (int i = GROUPS_PER_PRB * RX_PER_BEAT; i < 2 * GROUPS_PER_PRB * RX_PER_BEAT; i++)
       job.h_beat[i] = noisy.h_beat[i];
     for (int r = RES_PER_PRB; r < 2 * RES_PER_PRB; r++) begin
       job.y_beat[r]  = noisy.y_beat[r];
@@ -632,7 +632,7 @@ class test_abort_closed;
     job_a.check_mode = CHECK_ABORT;
     job_a.exp_code = STATUS_ABORTED;
     job_a.rx_pkt[2*RES_PER_PRB].delay = 6000;
-    job_a.chan_pkt[2*BEATS_PER_PRB].delay = 6000;
+    job_a.chan_pkt[2*CHAN_BEATS_NR4].delay = 6000;
     submit(job_a);
     kick();
     wait_beats(2 * RES_PER_PRB, 50_000);
@@ -833,7 +833,7 @@ class test_input_timeout;
     // the stall must end before the next job times out on it as well
     job_a = plain_job(4, 1, 4, 1, 25.0);
     job_a.rx_pkt[2*RES_PER_PRB].delay = 850;
-    job_a.chan_pkt[2*BEATS_PER_PRB].delay = 850;
+    job_a.chan_pkt[2*CHAN_BEATS_NR4].delay = 850;
     job_a.mark_missing_from(2 * RES_PER_PRB);
     job_a.exp_code = STATUS_INPUT_TIMEOUT;
     submit(job_a);
@@ -912,11 +912,12 @@ class test_reset_traffic;
 endclass
 
 // Target tests read their stimulus from a case folder made by dv/gen
-localparam int CASE_CHAN_BEATS = MAX_PRBS * SYMBOLS_PER_SLOT * BEATS_PER_PRB;
+localparam int CASE_CHAN_BEATS = MAX_PRBS * SYMBOLS_PER_SLOT * CHAN_BEATS_NR8;
 localparam int CASE_RES = MAX_PRBS * SYMBOLS_PER_SLOT * RES_PER_PRB;
+localparam int CASE_RX_BEATS = CASE_RES * MAX_RX / RX_PER_BEAT;
 logic [31:0] case_desc[16];
 logic [AXIS_W-1:0] case_chan[CASE_CHAN_BEATS];
-logic [AXIS_W-1:0] case_rx[CASE_RES];
+logic [AXIS_W-1:0] case_rx[CASE_RX_BEATS];
 logic [31:0] case_bits[CASE_RES];
 logic [31:0] case_ml[CASE_RES];
 
@@ -941,23 +942,24 @@ function automatic tb_job load_case(string dir, bit with_ml);
   job.vote_n = int'(case_desc[4][23:16]);
   job.vbias = int'(case_desc[4][31:24]);
   job.group_prbs = int'(case_desc[5][8:0]);
+  job.nr = (case_desc[1][11:10] == NR_CODE_4) ? 4 : 8;
   job.alloc();
-  $readmemh({dir, "/chan.hex"}, case_chan, 0, job.num_prbs() * BEATS_PER_PRB - 1);
-  $readmemh({dir, "/rx.hex"}, case_rx, 0, job.num_res() - 1);
+  $readmemh({dir, "/chan.hex"}, case_chan, 0, job.num_prbs() * job.chan_beats_per_prb() - 1);
+  $readmemh({dir, "/rx.hex"}, case_rx, 0, job.num_res() * job.rx_beats_per_re() - 1);
   $readmemh({dir, "/bits.hex"}, case_bits, 0, job.num_res() - 1);
   if (with_ml) $readmemh({dir, "/ml.hex"}, case_ml, 0, job.num_res() - 1);
   for (int p = 0; p < job.num_prbs(); p++) begin
-    job.sigma2[p] = case_chan[p*BEATS_PER_PRB][31:0];
-    job.sat[p] = case_chan[p*BEATS_PER_PRB][32];
-    for (int m = 0; m < GROUPS_PER_PRB * NUM_RX; m++) begin
-      job.h_beat[p*GROUPS_PER_PRB*NUM_RX+m] = case_chan[p*BEATS_PER_PRB+1+m];
+    int header;
+    header = p * job.chan_beats_per_prb();
+    job.sigma2[p] = case_chan[header][31:0];
+    job.sat[p] = case_chan[header][32];
+    for (int m = 0; m < GROUPS_PER_PRB * job.nr; m++) begin
+      job.h_beat[p*GROUPS_PER_PRB*job.nr+m] = case_chan[header+1+m];
     end
   end
-  for (int re = 0; re < job.num_res(); re++) begin
-    job.y_beat[re]  = case_rx[re];
-    job.tx_bits[re] = case_bits[re];
-  end
-  if ($isunknown(job.y_beat[job.num_res()-1])) fail({"case files in ", dir, " are incomplete"});
+  foreach (job.y_beat[b]) job.y_beat[b] = case_rx[b];
+  foreach (job.tx_bits[re]) job.tx_bits[re] = case_bits[re];
+  if ($isunknown(job.y_beat[job.y_beat.size()-1])) fail({"case files in ", dir, " are incomplete"});
   job.build_packets();
   return job;
 endfunction

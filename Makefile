@@ -39,7 +39,7 @@ TOP_QUICK = smoke plain_random back_to_back random_caps t1_eq_nt zero_column sig
   reg_meet ring_change fuzz_quick stale_age stale_left seq_next write_error_held \
   lost_lead_full lost_run timeout_tail \
   intf_basic intf_tie intf_256_qpsk intf_strong intf_zero_tiny intf_two_sets intf_window \
-  intf_rerun_cap intf_abort_full intf_reset intf_fields $(APRI_TESTS)
+  intf_rerun_cap intf_abort_full intf_reset intf_fields $(APRI_TESTS) $(NR8_TESTS)
 # Extra options of single tests; counters_sat builds the block with 6-bit counters
 TOP_OPTIONS_counters_sat = ,-GHEALTH_COUNT_W=6
 TOP_TESTS = $(foreach t,$(TOP_QUICK),top_$(t):$(TOP_LIST):+test=$(t)$(TOP_OPTIONS_$(t))) \
@@ -54,11 +54,22 @@ TARGET_TESTS = \
   target_ber_t40:$(TOP_LIST):+test=ber,+case=$(CASES)/ber_t40 \
   target_classifier:$(TOP_LIST):+test=classifier,+case=$(CASES)/classifier \
   target_intf_symbol:$(TOP_LIST):+test=intf_symbol,+case=$(CASES)/intf_symbol \
-  target_slot_apri:$(TOP_LIST):+test=slot_apri,+case=$(CASES)/slot
+  target_slot_apri:$(TOP_LIST):+test=slot_apri,+case=$(CASES)/slot \
+  target_slot_nr8:$(TOP_LIST):+test=slot,+case=$(CASES)/slot_nr8 \
+  target_ber_nr8:$(TOP_LIST):+test=ber,+case=$(CASES)/ber_nr8 \
+  target_classifier_nr8:$(TOP_LIST):+test=classifier_nr8,+case=$(CASES)/classifier_nr8
 
 APRI_TESTS = apri_basic apri_zero apri_plain_mix apri_field_error apri_stray apri_stale_age \
   apri_short_long apri_lost_packet apri_timeout apri_lead apri_abort apri_status_error apri_reset \
   apri_clamp apri_intf apri_meet apri_counters
+
+# Eight receive antennas, each case of review rows R8-1 to R8-5
+NR8_TESTS = nr8_plain nr8_ring_mix nr8_mismatch nr8_cut_start nr8_cut_tlast nr8_cut_timeout \
+  nr8_cut_abort nr8_cut_reset nr8_intf nr8_apri nr8_zero_column nr8_sat_upper nr8_sigma0 \
+  nr8_strong nr8_invalid_drain
+
+# The 14-symbol, 273-PRB job at NR = 8 runs for minutes, so it stays out of coverage
+LONG_TESTS = top_nr8_long:$(TOP_LIST):+test=nr8_long
 
 # Tests that fail today and are listed as known issues in the README
 KNOWN_ISSUES = top_apri_meet
@@ -86,7 +97,7 @@ model-selftest:
 
 test: model-selftest cases
 	SIM_RUN="$(SIM_RUN)" dv/run_tests.sh $(BUILD)/test $(JOBS) "$(KNOWN_ISSUES)" -- \
-	  $(UNIT_TESTS) $(TOP_TESTS) $(TARGET_TESTS)
+	  $(UNIT_TESTS) $(TOP_TESTS) $(LONG_TESTS) $(TARGET_TESTS)
 
 cases: $(CASES)/slot/.done $(CASES)/slot_cap/.done $(CASES)/ber/.done $(CASES)/ber_t40/.done \
   $(CASES)/classifier/.done $(CASES)/intf_symbol/.done \

@@ -622,6 +622,90 @@ module dsd_top_checker
   `DSD_COVER(stall_rx, s_axis_rx_tvalid && !s_axis_rx_tready)
   `DSD_COVER(stall_llr, m_axis_llr_tvalid && !m_axis_llr_tready)
 
+  // Receive antennas at the ports: the sender's NR on each start beat taken,
+  // the NR_MISMATCH status, and cuts of an eight-antenna sample packet
+  // between the two beats of an RE. A cut is judged from the sender's NR bit
+  // and the beats taken since the start beat.
+  logic rx_take;
+  logic rx_start;
+  logic chan_start;
+  logic rx_open8;
+  logic rx_half;
+  logic [23:0] timeout_value;
+  logic [23:0] half_idle;
+  logic [AXIL_ADDR_W-1:0] axil_write_addr;
+  logic axil_addr_held;
+  logic axil_write;
+  logic [AXIL_ADDR_W-1:0] axil_write_to;
+  logic half_shadow = 1'b0;
+  logic half_at_reset = 1'b0;
+  logic reset_cut_seen = 1'b0;
+
+  assign rx_take = s_axis_rx_tvalid && s_axis_rx_tready;
+  assign rx_start = rx_take && s_axis_rx_tuser[0];
+  assign chan_start = s_axis_chan_tvalid && s_axis_chan_tready && s_axis_chan_tuser[0];
+  assign axil_write = s_axil_wvalid && s_axil_wready && (axil_addr_held || s_axil_awvalid);
+  assign axil_write_to = axil_addr_held ? axil_write_addr : s_axil_awaddr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_open8 <= 1'b0;
+      rx_half <= 1'b0;
+      timeout_value <= 24'(INPUT_TIMEOUT_RESET);
+      half_idle <= '0;
+      axil_addr_held <= 1'b0;
+      axil_write_addr <= '0;
+    end else begin
+      if (rx_start) begin
+        rx_open8 <= s_axis_rx_tuser[RX_TUSER_NR_BIT] && !s_axis_rx_tlast;
+        rx_half <= s_axis_rx_tuser[RX_TUSER_NR_BIT];
+      end else if (rx_take && rx_open8) begin
+        rx_half <= !rx_half;
+        if (s_axis_rx_tlast) rx_open8 <= 1'b0;
+      end
+
+      // cycles without any beat taken while a half RE is held
+      if (!(rx_open8 && rx_half) || rx_take || (s_axis_chan_tvalid && s_axis_chan_tready)) begin
+        half_idle <= '0;
+      end else if (half_idle != '1) begin
+        half_idle <= half_idle + 1'b1;
+      end
+
+      // INPUT_TIMEOUT as written over the register port
+      if (s_axil_awvalid && s_axil_awready && !(s_axil_wvalid && s_axil_wready)) begin
+        axil_addr_held <= 1'b1;
+        axil_write_addr <= s_axil_awaddr;
+      end else if (axil_write) begin
+        axil_addr_held <= 1'b0;
+      end
+      if (axil_write && axil_write_to == REG_INPUT_TIMEOUT) begin
+        for (int b = 0; b < 3; b++) if (s_axil_wstrb[b]) timeout_value[8*b+:8] <= s_axil_wdata[8*b+:8];
+      end
+    end
+  end
+
+  // A half RE held when reset was asserted, counted once the reset is over.
+  // The shadow is not reset, so it still holds the state from before.
+  always @(posedge clk) if (rst_n) half_shadow <= rx_open8 && rx_half;
+  always @(negedge rst_n) half_at_reset = half_shadow;
+  always @(posedge clk) begin
+    reset_cut_seen = rst_n && half_at_reset;
+    if (rst_n) half_at_reset = 1'b0;
+  end
+
+  `DSD_COVER(nr4_rx_start, rx_start && !s_axis_rx_tuser[RX_TUSER_NR_BIT])
+  `DSD_COVER(nr8_rx_start, rx_start && s_axis_rx_tuser[RX_TUSER_NR_BIT])
+  `DSD_COVER(nr4_chan_start, chan_start && !s_axis_chan_tdata[CHAN_HEADER_NR_BIT])
+  `DSD_COVER(nr8_chan_start, chan_start && s_axis_chan_tdata[CHAN_HEADER_NR_BIT])
+  `DSD_COVER(status_nr_mismatch, m_axi_wvalid && m_axi_wready && m_axi_wdata[3:0] == STATUS_NR_MISMATCH)
+  `DSD_COVER(nr8_cut_start, rx_start && rx_open8 && rx_half)
+  `DSD_COVER(nr8_cut_tlast, rx_take && s_axis_rx_tlast &&
+             (rx_start ? s_axis_rx_tuser[RX_TUSER_NR_BIT] : rx_open8 && !rx_half))
+  `DSD_COVER(nr8_cut_timeout, timeout_value != '0 && half_idle == timeout_value)
+  `DSD_COVER(nr8_cut_abort, axil_write && axil_write_to == REG_CTRL && s_axil_wstrb[0] &&
+             s_axil_wdata[1] && rx_open8 && rx_half)
+  `DSD_COVER(nr8_cut_reset, reset_cut_seen)
+
   // Every modulation at every level of a task taken by an engine
   logic task_taken;
   logic first_descent_cap;

@@ -886,6 +886,30 @@ module tb_top #(
                                   "erase_framing", "status_framing_error"};
       "apri_lead": names = '{"apri_lead_full"};
       "apri_abort": names = '{"erase_abort", "status_aborted"};
+      "nr8_plain": begin
+        names = '{"nr8_rx_start", "nr8_chan_start"};
+        foreach (plain_random_stalls[i]) names.push_back(plain_random_stalls[i]);
+        for (int level = 0; level < MAX_LAYERS; level++) begin
+          for (int mod = 0; mod < 4; mod++) begin
+            names.push_back($sformatf("level%0d_%s", level, dsd_cover_pkg::mod_name(mod)));
+          end
+        end
+      end
+      "nr8_ring_mix": names = '{"nr4_rx_start", "nr8_rx_start", "nr4_chan_start", "nr8_chan_start",
+                                "stall_chan"};
+      "nr8_mismatch": names = '{"status_nr_mismatch", "nr4_rx_start", "nr8_rx_start",
+                                "nr4_chan_start", "nr8_chan_start"};
+      "nr8_cut_start": names = '{"nr8_cut_start", "erase_missing", "status_length_error"};
+      "nr8_cut_tlast": names = '{"nr8_cut_tlast", "erase_missing", "status_length_error"};
+      "nr8_cut_timeout": names = '{"nr8_cut_timeout", "erase_missing", "status_input_timeout"};
+      "nr8_cut_abort": names = '{"nr8_cut_abort", "erase_abort", "status_aborted"};
+      "nr8_cut_reset": names = '{"nr8_cut_reset", "status_ok"};
+      "nr8_intf": names = '{"qam256_beside_qpsk", "resume", "held_released", "nr8_rx_start"};
+      "nr8_apri": names = '{"stall_apri", "stall_rx", "stall_chan", "llr_iterative", "nr8_rx_start"};
+      "nr8_zero_column": names = '{"zero_column", "erase_ill_cond"};
+      "nr8_sat_upper": names = '{"erase_saturated"};
+      "nr8_sigma0": names = '{"erase_sigma0"};
+      "nr8_invalid_drain": names = '{"status_field_error", "nr8_rx_start"};
       default: ;
     endcase
     if ($value$plusargs("cover=%s", extra)) dsd_cover_pkg::split(extra, names);

@@ -1036,8 +1036,10 @@ endclass
 // and V_i(m) in [16+6(4i+m)+:6].
 logic [63:0] case_cls[MAX_PRBS*SYMBOLS_PER_SLOT];
 
+// With measured_only set (eight receive antennas) the agreement is reported
+// without a limit, because the requirements give none there
 class test_target_classifier;
-  static task run();
+  static task run(bit measured_only);
     string dir;
     tb_job job;
     int groups;
@@ -1102,9 +1104,14 @@ class test_target_classifier;
     $display("RESULT classifier_votes_equal=%0d of %0d groups", vote_match, groups);
     $display("RESULT classifier_decisions_sent model=%0d float=%0d of %0d", sent_match,
              float_sent_match, groups * job.ni);
-    $display("RESULT classifier_match=%0.4f groups=%0d matched=%0d limit=0.99", rate, groups, match);
+    if (measured_only) begin
+      $display("RESULT classifier_match=%0.4f groups=%0d matched=%0d nr=%0d", rate, groups, match,
+               job.nr);
+    end else begin
+      $display("RESULT classifier_match=%0.4f groups=%0d matched=%0d limit=0.99", rate, groups, match);
+    end
     if (groups == 0) fail("no classification group");
-    if (rate < 0.99) fail($sformatf("classifier matches the floating-point rule on %0.4f of groups",
+    if (!measured_only && rate < 0.99) fail($sformatf("classifier matches the floating-point rule on %0.4f of groups",
                                     rate));
   endtask
 endclass

@@ -14,9 +14,11 @@ function automatic void backpressure(int percent);
   u_axil.data_delay = percent % 3;
 endfunction
 
-function automatic tb_job plain_job(int nt, int mod, int prbs, int symbols, real snr_db);
+function automatic tb_job plain_job(int nt, int mod, int prbs, int symbols, real snr_db,
+                                    int nr = 4);
   tb_job job;
   job = new_job();
+  job.nr = nr;
   job.nt = nt;
   job.ns = nt;
   foreach (job.mod[l]) job.mod[l] = mod;
@@ -1079,6 +1081,7 @@ endclass
 `include "tb_top_regs.svh"
 `include "tb_top_intf.svh"
 `include "tb_top_apri.svh"
+`include "tb_top_nr8.svh"
 
 // Every test is the static task run() of a class named after it. Verilator
 // inlines module tasks into their caller, which made all the tests one C++
@@ -1141,7 +1144,8 @@ task automatic run_test(string name);
     "intf_abort_full": test_intf_abort_full::run();
     "intf_reset": test_intf_reset::run();
     "intf_fields": test_intf_fields::run();
-    "classifier": test_target_classifier::run();
+    "classifier": test_target_classifier::run(0);
+    "classifier_nr8": test_target_classifier::run(1);
     "intf_symbol": test_target_intf_symbol::run();
     "apri_basic": test_apri_basic::run();
     "apri_zero": test_apri_zero::run();
@@ -1162,6 +1166,22 @@ task automatic run_test(string name);
     "apri_counters": test_apri_counters::run();
     "slot_apri": test_slot_apri::run();
     "apri_ber": test_apri_ber::run();
+    "nr8_plain": test_nr8_plain::run();
+    "nr8_ring_mix": test_nr8_ring_mix::run();
+    "nr8_mismatch": test_nr8_mismatch::run();
+    "nr8_cut_start": test_nr8_cut_start::run();
+    "nr8_cut_tlast": test_nr8_cut_tlast::run();
+    "nr8_cut_timeout": test_nr8_cut_timeout::run();
+    "nr8_cut_abort": test_nr8_cut_abort::run();
+    "nr8_cut_reset": test_nr8_cut_reset::run();
+    "nr8_intf": test_nr8_intf::run();
+    "nr8_apri": test_nr8_apri::run();
+    "nr8_zero_column": test_nr8_zero_column::run();
+    "nr8_sat_upper": test_nr8_sat_upper::run();
+    "nr8_sigma0": test_nr8_sigma0::run();
+    "nr8_strong": test_nr8_strong::run();
+    "nr8_long": test_nr8_long::run();
+    "nr8_invalid_drain": test_nr8_invalid_drain::run();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -214,6 +214,9 @@ stalling 10 %, within 160,000 cycles                        ``slot_cap`` (driven
 20,000 REs of 4x4 16-QAM at the SNR where exhaustive        ``ber`` on ``build/cases/ber``; the
 max-log ML gives 10⁻² uncoded BER: sign BER at most 1.25    same test on ``build/cases/ber_t40``
 times that                                                  at T1 = 40, b = [2 2 2 2]
+The same slot at NR = 8 (8x4 channels)                      ``slot`` on ``build/cases/slot_nr8``
+The same BER criterion on 8x4 16-QAM at the SNR where       ``ber`` on ``build/cases/ber_nr8``
+exhaustive max-log ML gives 10⁻² with 8x4 channels
 With N = 16 and VBIAS = 6, the classifier's decisions equal ``classifier``
 the floating-point rule on at least 99 % of groups
 Over 2,000 fuzzed jobs, no hangs and no unflagged corrupted ``fuzz`` (``make fuzz``, outside CI)
@@ -833,6 +836,118 @@ Point                       Observed (checker: expression)                 Test
 ``stall_apri``              top: TVALID held while TREADY is low on the    ``apri_basic``
                             a-priori stream
 =========================== ============================================== ==========================
+
+Eight receive antennas
+----------------------
+
+The top-level testbench builds a job at NR = 4 or NR = 8 from the same
+generator. ``tb_job`` holds the antenna count of its data (``nr``), draws an
+NR x NT Rayleigh channel and NR noise samples per RE, and builds the channel
+packet at 1 + 3·NR beats per PRB and the sample packet at NR/4 beats per RE,
+with the sender's NR bit on every header and on the first sample beat. The
+descriptor's NR code and each stream's sender NR follow the data unless a test
+sets them apart, which is how the mismatch cases and the invalid codes are
+made. A stream sent at another NR than the data repeats or leaves out antenna
+rows, because those REs are erased anyway. At NR = 4 the draws are made in the
+same order as before, so every NR = 4 test keeps its stimulus. The scoreboard
+hands the model's QR unit and rotation records with ``nr8`` set and rows 4 to 7
+filled.
+
+The tests below are in ``dv/top/tb_top_nr8.svh``. Each one runs with random
+backpressure on the three input streams, the memory port and the sink, and
+checks every job against the model, byte for byte and status by status, and
+the job after every disturbance exactly.
+
+===================== ================================================================== ===========
+Test                  Case                                                               Review row
+===================== ================================================================== ===========
+``nr8_plain``         random plain jobs of one to four layers, and every modulation
+                      on all four layers
+``nr8_ring_mix``      NR = 4 and NR = 8 jobs in one ring, which must spend cycles
+                      with two jobs of different NR in the table; then the channel
+                      lead at each NR with the samples held at a job boundary of
+                      each kind (the lead of job A, A's whole packet with at most B's
+                      start beat, then B's own lead once A's last RE is in)
+``nr8_mismatch``      the sender's NR against the descriptor's on the channel            R8-1
+                      stream alone, the sample stream alone and both, in both
+                      directions, with whole packets at the other NR, and two more
+                      with only the start beat's bit wrong. Every RE is erased with
+                      NR_MISMATCH, each next job is OK, and NR_MISMATCH_JOBS counts
+                      the eight
+``nr8_cut_start``     12 REs at NR = 8, 13 beats, then the next job's start beat:        R8-2
+                      REs 6 to 11 missing, LENGTH_ERROR, the next two jobs exact
+``nr8_cut_tlast``     the same with TLAST on the 13th beat                               R8-2
+``nr8_cut_timeout``   INPUT_TIMEOUT 500 and a pause of 850 cycles before the 14th        R8-2
+                      beat, the late rest within the drain allowance
+``nr8_cut_abort``     CTRL.ABORT with 13 beats taken, the next job exact                 R8-2
+``nr8_cut_reset``     reset with 13 beats taken, the next job exact                      R8-2
+``nr8_apri``          iterative jobs of NT 1 to 4 and one of 24 LLRs per RE, with        R8-3
+                      backpressure on all three inputs, then with the samples slow
+                      and the a-priori stream free; the job-level model fed from
+                      the ports as well
+``nr8_intf``          interference jobs at NR = 8, and a 256-QAM layer beside a
+                      QPSK interferer
+``nr8_zero_column``   an all-zero column over all eight rows, every RE erased
+``nr8_sat_upper``     the saturation flag on a PRB whose clipped samples lie on
+                      antennas 4 to 7 only, that PRB erased and the others exact
+``nr8_sigma0``        σ² = 0 on two PRBs of five
+``nr8_strong``        undeclared interference 10 dB above the signal with a tiny σ²,
+                      and declared interferers 10 dB above in interference mode
+``nr8_long``          one job of 14 symbols and 273 PRBs (91,728 sample and 95,550       R8-4
+                      channel beats), every RE exact (``LONG_TESTS``, in ``make
+                      test`` and outside coverage)
+``nr8_invalid_drain`` NR code 2 with packets sent at NR = 8 (2 x 273 PRBs, 13,104        R8-5
+                      sample beats), INPUT_TIMEOUT 4,096 and a pause of 6,000
+                      cycles after 1,000 beats of each packet; FIELD_ERROR and the
+                      next job OK
+===================== ================================================================== ===========
+
+``make test`` also runs three targets at NR = 8 on case folders of
+``dv/gen/dsd_cases.py`` (``slot_nr8``, ``ber_nr8`` and ``classifier_nr8``).
+``target_slot_nr8`` is the slot target with 8x4 channels, ``target_ber_nr8``
+the BER target on 20,160 REs of 8x4 16-QAM at the SNR where exhaustive max-log
+ML gives 10⁻², and ``target_classifier_nr8`` reports the classifier's agreement
+with the floating-point rule in the classifier target's setting without a
+limit, because the requirements give none at NR = 8. The operating point is in
+``dv/tests/cases/ber_snr_nr8.txt``, written by ``dv/gen/snr_search.py --nr 8``.
+``dv/gen/search_float.py --nr 8`` runs the floating-point search on the same
+REs.
+
+The fuzz test draws 40 % of its jobs at NR = 8, iterative and interference
+jobs among them, and fails below 30 %. A job whose faults are free is given an
+NR mismatch in 6 % of cases, on one stream or both and as whole packets or the
+bit alone, and a malformed descriptor can carry an NR code of 2 or 3. The
+faults of the sample stream fall inside an RE by themselves at NR = 8, and the
+run counts those of a start bit, a TLAST and a short packet. Half of the
+stalls at NR = 8 sit between the two beats of an RE. ``RESULT fuzz_nr8`` gives
+the jobs drawn and checked at NR = 8 and these counts. The NR draws changed the
+fuzz test's stimulus for every seed.
+
+The top-level checker declares these points from the ports. A cut is judged
+from the sender's NR bit on the start beat and the parity of the beats taken
+since.
+
+=========================== ============================================== ==========================
+Point                       Observed (checker: expression)                 Test
+=========================== ============================================== ==========================
+``nr4_rx_start``,           top: a sample start beat taken with the NR bit ``nr8_ring_mix``,
+``nr8_rx_start``            0 or 1                                         ``nr8_mismatch``
+``nr4_chan_start``,         top: a channel start beat taken with header    ``nr8_ring_mix``,
+``nr8_chan_start``          bit 33 at 0 or 1                               ``nr8_mismatch``
+``status_nr_mismatch``      top: a status write with code NR_MISMATCH      ``nr8_mismatch``
+``nr8_cut_start``           top: a start beat taken with an odd number of  ``nr8_cut_start``
+                            beats of an NR = 8 packet taken
+``nr8_cut_tlast``           top: TLAST on the first beat of an RE          ``nr8_cut_tlast``
+``nr8_cut_timeout``         top: INPUT_TIMEOUT cycles without a channel or ``nr8_cut_timeout``
+                            sample beat while half an RE is taken
+``nr8_cut_abort``           top: CTRL.ABORT written while half an RE is    ``nr8_cut_abort``
+                            taken
+``nr8_cut_reset``           top: reset asserted while half an RE is taken  ``nr8_cut_reset``
+=========================== ============================================== ==========================
+
+The eight-antenna tests, the targets at NR = 8 and the fuzz test's NR draws
+have not yet run against an RTL that takes NR = 8, so no point of this table
+has been seen hit and no figure is given here.
 
 Coverage
 --------

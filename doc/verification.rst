@@ -916,10 +916,11 @@ REs.
 The fuzz test draws 40 % of its jobs at NR = 8, iterative and interference
 jobs among them, and fails below 30 %. A job whose faults are free is given an
 NR mismatch in 6 % of cases, on one stream or both and as whole packets or the
-bit alone, and a malformed descriptor can carry an NR code of 2 or 3. The
-faults of the sample stream fall inside an RE by themselves at NR = 8, and the
-run counts those of a start bit, a TLAST and a short packet. Half of the
-stalls at NR = 8 sit between the two beats of an RE. ``RESULT fuzz_nr8`` gives
+bit alone, and a malformed descriptor can carry an NR code of 2 or 3. At
+NR = 8 every other cut of the sample packet by a start bit, a TLAST or a short
+packet falls between the two beats of an RE, and so does half of the stalls.
+A run of 1,000 jobs or more fails when one of these four kinds was never
+drawn. ``RESULT fuzz_nr8`` gives
 the jobs drawn and checked at NR = 8 and these counts. The NR draws changed the
 fuzz test's stimulus for every seed.
 

@@ -105,6 +105,7 @@ int fuzz_apri_checked = 0;
 int fuzz_apri_turn = 0;
 int fuzz_apri_age_turn = 0;
 int fuzz_nr8_drawn = 0;
+int fuzz_cut_turn = 0;
 int fuzz_nr8_checked = 0;
 // Jobs drawn plain only. A run of lost packets holds up a job while the sender
 // sends on, so an a-priori packet more than W jobs ahead of it would be
@@ -619,6 +620,11 @@ class fuzz_steps;
     choice = (forced >= 0) ? forced : rng.range(0, has_next ? 12 : 8);
     if ((choice == 3 || choice == 7) && chan && prbs < 2) choice = 1;
     if (choice == 4 && size < 3) choice = 1;
+    // at eight antennas every other cut of the sample packet falls inside an RE
+    if (!chan && job.rx_beats_per_re() > 1 && (choice == 0 || choice == 2 || choice == 3)) begin
+      fuzz_cut_turn++;
+      k = 2 * rng.range(1, size / 2 - 1) + fuzz_cut_turn % 2;
+    end
     // The job before waits for this packet's start beat, which must carry
     // SEQ + 1 for it. Without it that job would drop every later packet as stale.
     if (keep_start && (choice == 9 || choice == 11 || choice == 12)) choice = 1;
@@ -2176,8 +2182,11 @@ class test_fuzz extends fuzz_steps;
     if (total >= 150 && 10 * fuzz_nr8_drawn < 3 * fuzz_drawn) begin
       fail($sformatf("only %0d of %0d jobs drawn at eight receive antennas", fuzz_nr8_drawn, fuzz_drawn));
     end
-    if (total >= 150 && (fuzz_count_part("nr_mismatch_") == 0 || fuzz_count_part("rx_cut_in_re_") == 0)) begin
-      fail("fuzz never drew an NR mismatch or a cut inside an eight-antenna RE");
+    if (total >= 150 && fuzz_count_part("nr_mismatch_") == 0) fail("fuzz never drew an NR mismatch");
+    if (total >= 1000) begin
+      string cuts[] = '{"rx_cut_in_re_short", "rx_cut_in_re_extra_tlast", "rx_cut_in_re_extra_start",
+                        "stall_in_re"};
+      foreach (cuts[c]) if (fuzz_count(cuts[c]) == 0) fail({"fuzz never drew ", cuts[c]});
     end
 
     // every kind of event must have been drawn in a run of this size

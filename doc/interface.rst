@@ -359,12 +359,12 @@ NR    Channel beat n is taken while
 8     ``n ≤ 25 · ⌊g/3⌋ + 8 · (g mod 3) + 34``
 ===== =====================================================
 
-which is every beat up to the end of group g and one lead more, 26 beats at NR
-= 4 and 25 beats at NR = 8. For example, at NR = 4 the block takes beats 1 to
-31 before any sample (PRB 0, PRB 1, and the header and first group of PRB 2),
-and beat 32 waits for the fourth RE. At NR = 8 it takes beats 1 to 34 before
-any sample (PRB 0, and the header and first group of PRB 1), and beat 35 waits
-for the fourth RE, which is the eighth sample beat. Once REs 0 to 19 have
+which is every beat up to the end of group g and one lead more, 26 beats at
+NR = 4 and 25 beats at NR = 8. For example, at NR = 4 the block takes beats 1
+to 31 before any sample (PRB 0, PRB 1, and the header and first group of PRB
+2), and beat 32 waits for the fourth RE. At NR = 8 it takes beats 1 to 34
+before any sample (PRB 0, and the header and first group of PRB 1), and beat 35
+waits for the fourth RE, which is the eighth sample beat. Once REs 0 to 19 have
 counted at NR = 8, group 5 (the last group of PRB 1, ending at beat 50) is
 awaited and the block takes beats up to 75, the end of PRB 2. An RE counts from
 the second cycle after the cycle in which the block takes its last sample beat,
@@ -449,11 +449,13 @@ mismatch ends its drain at that beat. As an example, job 9 has NR = 4, one
 symbol and two PRBs (26 channel and 24 sample beats), and the front end sends
 its packets at NR = 8 (50 and 48 beats). The job ends at the first of the two
 start beats that the block takes, say the channel one, and sends 24 erased REs
-with code NR_MISMATCH. The channel stream's drain allowance grows by 25 and the
-sample stream's by 24. The sample packet, which starts after the job has ended,
-is dropped as stale by job 10. Note that the allowance is counted at the
-descriptor's NR, so here 24 late beats on each stream lie beyond it and count
-as idle cycles for job 10.
+with code NR_MISMATCH. The channel stream's drain allowance grows by the 49
+beats after the start beat and the sample stream's by 48. The sample packet, which starts after the job has ended,
+is dropped as stale by job 10. The drain allowance of a job that ends as
+NR_MISMATCH is counted at the lengths of NR = 8 on both streams, whatever the
+descriptor says, so every late beat of a sender at NR = 8 lies within it. An
+allowance that is too large for a sender at NR = 4 does no harm, because it is
+cleared when the next job takes its own packet.
 
 A packet that ends before its length is short: the missing REs leave as
 erasures (LENGTH_ERROR). Beats after the expected length up to TLAST are
@@ -499,12 +501,13 @@ its own. The allowance is cleared when a job takes its own packet on that
 stream (a start beat with d = 0) and by reset. For a rejected descriptor the
 expected lengths come from its raw SYM_COUNT, PRB_COUNT, NR, NS and MOD fields
 as for a valid one, with NS above 4 taken as 4 and an NR code of 2 or 3 taken
-as NR = 8, so a zero count gives 0. An oversized allowance does no harm,
-because a start beat with d = 0 clears it. Beats past the allowance count as
-idle. As an example, with INPUT_TIMEOUT = 4,096 and one-symbol jobs of 273 PRBs
-(3,276 sample beats), job J's samples pause after 1,000 beats and J times out.
-The stream's allowance becomes 2,276, so job J + 1 does not count the 2,276
-late beats of J when they arrive, and takes its own packet behind them.
+as NR = 8, so a zero count gives 0. An oversized allowance lasts only until a
+job takes its own packet on that stream, which clears it. Beats past the
+allowance count as idle. As an example, with INPUT_TIMEOUT = 4,096 and
+one-symbol jobs of 273 PRBs (3,276 sample beats), job J's samples pause after
+1,000 beats and J times out. The stream's allowance becomes 2,276, so job J + 1
+does not count the 2,276 late beats of J when they arrive, and takes its own
+packet behind them.
 
 When the counter reaches INPUT_TIMEOUT, the job ends as short with code
 INPUT_TIMEOUT, and the rest of its packets is dropped up to TLAST when it

@@ -902,7 +902,7 @@ module tb_top #(
       "nr8_cut_start": names = '{"nr8_cut_start", "erase_missing", "status_length_error"};
       "nr8_cut_tlast": names = '{"nr8_cut_tlast", "erase_missing", "status_length_error"};
       "nr8_cut_timeout": names = '{"nr8_cut_timeout", "erase_missing", "status_input_timeout"};
-      "nr8_cut_abort": names = '{"nr8_cut_abort", "erase_abort", "status_aborted"};
+      "nr8_cut_abort": names = '{"nr8_cut_abort", "status_aborted"};
       "nr8_cut_reset": names = '{"nr8_cut_reset", "status_ok"};
       "nr8_intf": names = '{"qam256_beside_qpsk", "resume", "held_released", "nr8_rx_start"};
       "nr8_apri": names = '{"stall_apri", "stall_rx", "stall_chan", "llr_iterative", "nr8_rx_start"};

@@ -306,7 +306,7 @@ class test_nr8_cut_abort;
     submit(job_a);
     kick();
     nr8_steps::wait_rx(rx_base + 13, 100_000);
-    wait_cycles(100);
+    wait_cycles(1000);
 
     // the rest of A's samples drain during the abort
     reg_write(REG_CTRL, 32'h3);

@@ -922,7 +922,10 @@ packet falls between the two beats of an RE, and so does half of the stalls.
 A run of 1,000 jobs or more fails when one of these four kinds was never
 drawn. ``RESULT fuzz_nr8`` gives
 the jobs drawn and checked at NR = 8 and these counts. The NR draws changed the
-fuzz test's stimulus for every seed.
+fuzz test's stimulus for every seed, and with the new draws no reset of
+``fuzz_quick`` on seed 1 fell inside an LLR packet. Every other reset drawn in
+a batch therefore waits until an LLR packet is open, or until four times its
+drawn time, so that a short run also checks a packet cut by a reset.
 
 The top-level checker declares these points from the ports. A cut is judged
 from the sender's NR bit on the start beat and the parity of the beats taken

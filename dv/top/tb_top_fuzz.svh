@@ -106,6 +106,7 @@ int fuzz_apri_turn = 0;
 int fuzz_apri_age_turn = 0;
 int fuzz_nr8_drawn = 0;
 int fuzz_cut_turn = 0;
+int fuzz_reset_turn = 0;
 int fuzz_nr8_checked = 0;
 // Jobs drawn plain only. A run of lost packets holds up a job while the sender
 // sends on, so an a-priori packet more than W jobs ahead of it would be
@@ -1917,6 +1918,7 @@ class fuzz_steps;
     int stall_index;
     bit do_abort;
     bit do_reset;
+    bit reset_open;
     bit do_fetch_error;
     bit do_write_error;
     bit mid_error;
@@ -2037,6 +2039,10 @@ class fuzz_steps;
     end
     abort_at = do_abort ? start + rng.range(0, 250 * count) : -1;
     reset_at = do_reset ? start + rng.range(20, 300 * count) : -1;
+    // Every other reset waits for an open LLR packet, up to four times its drawn time,
+    // so that a short run also cuts a packet in the middle
+    reset_open = do_reset && (fuzz_reset_turn++ % 2 == 1);
+    if (reset_open) reset_at = start + 4 * (reset_at - start);
 
     forever begin
       if (cycle - start > FUZZ_BATCH_LIMIT) begin
@@ -2060,6 +2066,11 @@ class fuzz_steps;
       end
       if (irq) fuzz_serve_irq();
       fuzz_collect();
+      if (reset_open && fuzz_open.size() > 0) begin
+        fuzz_note("reset_on_open_packet");
+        fuzz_reset("reset");
+        break;
+      end
       if (lost_run && lost_k > SEQ_WINDOW && !lost_recovered && batch[lost_first].has_write) begin
         fuzz_recover(batch, lost_first, lost_chan);
         lost_recovered = 1;

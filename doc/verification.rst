@@ -879,7 +879,8 @@ Test                  Case                                                      
 ``nr8_cut_tlast``     the same with TLAST on the 13th beat                               R8-2
 ``nr8_cut_timeout``   INPUT_TIMEOUT 500 and a pause of 850 cycles before the 14th        R8-2
                       beat, the late rest within the drain allowance
-``nr8_cut_abort``     CTRL.ABORT with 13 beats taken, the next job exact                 R8-2
+``nr8_cut_abort``     CTRL.ABORT with 13 beats taken, once the first group has left,     R8-2
+                      which is checked against the model; the next job exact
 ``nr8_cut_reset``     reset with 13 beats taken, the next job exact                      R8-2
 ``nr8_apri``          iterative jobs of NT 1 to 4 and one of 24 LLRs per RE, with        R8-3
                       backpressure on all three inputs, then with the samples slow

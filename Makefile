@@ -72,7 +72,7 @@ NR8_TESTS = nr8_plain nr8_ring_mix nr8_mismatch nr8_cut_start nr8_cut_tlast nr8_
 LONG_TESTS = top_nr8_long:$(TOP_LIST):+test=nr8_long
 
 # Tests that fail today and are listed as known issues in the README
-KNOWN_ISSUES = top_apri_meet
+KNOWN_ISSUES =
 
 .PHONY: all lint elab test model-selftest cases coverage coverage-run mutants formal synth-engine fuzz gls \
   apri-measure apri-ber clean
@@ -165,11 +165,12 @@ apri-ber:
 	  > $(APRI_BER)/result.txt || status=1; cat $(APRI_BER)/result.txt; exit $$status
 
 # Survivors without a waiver must be proved equivalent by their eqy job. A job
-# that does not finish in time would be listed here as a known issue.
+# that does not finish in time would be listed here as a known issue. Each row
+# runs its unit test with the options of UNIT_TESTS, random initial state included.
 MUTANT_KNOWN_ISSUES =
 mutants:
 	SIM_RUN="$(SIM_RUN)" MUTANT_KNOWN_ISSUES="$(MUTANT_KNOWN_ISSUES)" \
-	  python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	  python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --unit-tests "$(UNIT_TESTS)"
 	python3 dv/mutants/eqy/prove.py --jobs $(JOBS) --skip "$(MUTANT_KNOWN_ISSUES)"
 
 # Proofs of the FIFO, the reorder buffer, the packer, the tag flow through the

@@ -52,14 +52,21 @@ the job's status has been written. Units look parameters up by the slot that
 travels with every record, so two jobs can be in flight with different
 parameters.
 
+The decode takes NR from word 1 bits 11:10. Codes 2 and 3 fail the field
+check, and ``nr8`` is set for codes 1, 2 and 3, because the input buffer drains
+a rejected job with an invalid code at the lengths of NR = 8. The input buffer
+takes the job's shape from ``jp_cfg[slot].nr8`` and hands it on in every group
+and RE record (``nr8``). The units after the rotation never see it.
+
 ``jp_inbuf_valid`` with ``jp_inbuf_slot`` offers the next job to the input
 buffer, which accepts it (``inbuf_jp_ready``) only after the previous job's
 input has ended. ``inbuf_jp_done`` reports the end of a job's input with the
-code from its packets (OK, LENGTH_ERROR, FRAMING_ERROR or INPUT_TIMEOUT). For a
-rejected job it comes after both packets have been drained, and no record of
-that job leaves the input buffer. ``pack_jp_done`` reports that a job's packet
-has closed, with its RE counts. A job that is not rejected completes when both
-have arrived. Status writes, RING_HEAD and interrupts follow ring order.
+code from its packets (OK, LENGTH_ERROR, FRAMING_ERROR, INPUT_TIMEOUT or
+NR_MISMATCH). For a rejected job it comes after both packets have been drained,
+and no record of that job leaves the input buffer. ``pack_jp_done`` reports
+that a job's packet has closed, with its RE counts. A job that is not rejected
+completes when both have arrived. Status writes, RING_HEAD and interrupts
+follow ring order.
 
 After a failed status write the job processor lets go of the input (interface
 chapter, "Errors"). ``jp_inbuf_discard`` is high while the halted table is
@@ -112,6 +119,36 @@ rest of its packets is left to the jobs behind, which drop it. The job's input i
 have left, so the next job starts after them, four cycles per group (one per
 filler sample) when the QR unit and the rotation keep up.
 
+The three intakes (``dsd_input_chan``, ``dsd_input_rx`` and ``dsd_input_apri``)
+share this logic in ``dsd_input_seq``, so a change to the sequence rule is made
+in one place. The module holds the beat, works out d, runs the framing state
+(``intake_state_e`` in ``dsd_pkg``) and gives the job events, the time-out view
+and the drain allowance events described below. The intake packs what it keeps
+of a beat into the held data, with the sequence number at ``SEQ_LSB``, and
+tells the module whether the held beat is the packet's final one, whether it is
+out of its place (a channel header where a row is due, or the reverse) and
+whether it can be written now. Positions, lengths and the FIFO write stay in
+the intake, so a new count of beats per job only changes what the intake
+feeds in. The a-priori intake sets ``ctrl_seq_plain`` for a plain job, which
+then takes no start beat, holds one of the window without a framing error and
+owes no beats to the time-out. The remaining differences between the streams
+are parameters.
+
+===================== ======= ======= ======== =============================================
+Parameter             Channel Samples A-priori Effect
+===================== ======= ======= ======== =============================================
+``SEQ_LSB``           48      128     128      Sequence number in the held data (TDATA for
+                                               the channel, TUSER above TDATA otherwise)
+``STALE_REJUDGE``     0       0       1        A start beat that ends a stale packet is
+                                               judged a cycle later, from the waiting state
+``DROP_BY_BEAT``      1       0       1        Beats drain in the drop state outside a flush
+``ABANDON_ENDS_DROP`` 1       1       0        A framing error or time-out also ends a drain
+===================== ======= ======= ======== =============================================
+
+The other files of the input buffer are ``dsd_input_group`` (group builder),
+``dsd_input_drain`` (one drain allowance per stream) and, on the a-priori path,
+``dsd_input_apri_path`` and ``dsd_input_unpack``.
+
 The time-out counter judges each cycle one cycle late, when the beat taken in
 that cycle sits in the holding register and its fate is known. A beat that the
 job takes restarts the count, a dropped beat within its stream's drain
@@ -135,12 +172,25 @@ group's erase bits are set or its own ȳ saturates.
 
 The rotation computes, for level k and antenna r,
 
-``ȳ_k = sat16((Σ_r F_kr · y_r + h) >> s_k)``, with ``h = 2^(s_k - 1)``, or 0
+``ȳ_k = sat16((Σ_{r<NR} F_kr · y_r + h) >> s_k)``, with ``h = 2^(s_k - 1)``, or 0
 when s_k is 0
 
-with exact complex products, an arithmetic shift, and saturation to the signed
+with exact complex products, an exact sum over the job's NR antennas (36 bits
+with the sign at NR = 8), an arithmetic shift, and saturation to the signed
 16-bit range. A saturated ȳ of a level in use erases the RE
 (``ERASE_NUMERIC``). F and s come from the QR unit.
+
+In hardware every level is summed over all eight antennas at either NR. An RE
+passes twice through an eight-stage pipeline, two levels per pass, so 64
+multipliers (two levels, eight antennas, four real products) give one RE every
+two cycles. The stages hold the operands, the real products, the complex terms,
+the sums of two and of four antennas, the whole sum with the rounding term, the
+rounding add with the shift, and the saturation, so no stage holds more than
+one 16x16 product or one add in series. At NR = 4 antennas 4 to 7 of the
+samples and of the filter are zero and add nothing. The group register holds
+the full 4 x 8 filter of an NR = 8 group. The rotation's checker asserts that
+every RE it takes is whole, that is, it has its group's NR and at NR = 4 its
+antennas 4 to 7 are zero.
 
 The dispatcher sends erased REs to the LLR unit as ``erasure_t`` and all others
 to an engine as ``task_t`` with the job's T1, b, cap and Lmax. Engines return a
@@ -721,7 +771,8 @@ Intake
 ~~~~~~
 
 ``dsd_input_apri`` sits beside the sample intake and applies the same framing
-and sequence checks, with the plain-job rule of the interface chapter added.
+and sequence checks through its own ``dsd_input_seq``, with the plain-job rule
+of the interface chapter added.
 It converts every byte to ``apri_byte_t`` as it takes the beat: -128 becomes
 sign 1 and magnitude 127, a byte of 0 has sign 0 (so no later record holds a
 magnitude of 0 with sign 1), and the bytes so clamped within the job's L LLRs go
@@ -736,7 +787,18 @@ the sample intake does. While a plain job takes input it keeps its state
 machine in the waiting state, so READY stays high and every start beat is
 judged, until both intakes of the other streams have ended the job's packets.
 From then on the plain job judges nothing, READY falls, and a beat in the
-register waits for the next job. An iterative job judges every start beat
+register waits for the next job. A start beat taken in the same cycle as the job's
+last channel or sample beat already belongs to the next job, so a plain job
+judges a start beat only once the channel and sample intakes have decided every
+beat that they held when the start beat was first held (``others_busy`` in
+``dsd_input_buf``). That view comes from registers of the other intakes, so
+nothing of the other streams reaches the a-priori READY in the same cycle. For
+example, plain job 7 takes its last sample beat in cycle 100 together with an
+a-priori start beat. In cycle 101 the sample intake writes that beat and ends
+its packet, while the a-priori start beat waits unjudged, and in cycle 102 the
+job's input has ended, so the beat is left to job 8. The wait holds the
+a-priori READY low for a cycle, or longer while a full FIFO stalls the other
+intake, and only during a plain job, which owes the stream nothing. An iterative job judges every start beat
 taken before it has seen its own packet's TLAST, also the one that cuts the
 packet short or that sits in the register when another stream's sequence
 number ends the job. Outside the window that beat is stale. A beat taken
@@ -1052,7 +1114,7 @@ Counters
 The health unit has three more counters, ITERATIVE_RES, APRI_DROPPED_PACKETS
 and APRI_CLAMPED_BYTES, in words 31 to 33 of a counter window of 64 words
 (``HEALTH_WORDS_ITERATIVE``). The register file decodes 0x100 to 0x1FF as that
-window, and words 34 to 63 read zero. The new counters saturate and clear like
+window, and words 35 to 63 read zero. The new counters saturate and clear like
 the others. Their events come in on three ports.
 
 ============================== ===================== ====== =============================================
@@ -1079,6 +1141,10 @@ count one cycle later, and the count reaches its counter three cycles after
 the beat's handshake, as the interface chapter requires. A first beat that the
 intake holds for the next job counts when that job takes it. Until the
 a-priori intake drives them, ``dsd_top`` ties both to 0.
+
+Word 34 holds NR_MISMATCH_JOBS. It takes the same job event as JOBS_BY_CODE
+(``jp_health_job_valid`` with ``jp_health_job_code``, from the acknowledged
+status write), counted when the code is 7, so it needs no port of its own.
 
 Throughput
 ~~~~~~~~~~

@@ -140,27 +140,27 @@ requirements let a layout take whole, so `make pnr` lays out the design unit by
 unit from one `syn/pnr/config.mk` and one `syn/pnr/dsd_pnr.sdc`. Units under
 40,000 cells are laid out whole. The QR unit is laid out as its frames
 (`dsd_qr_scale`, `dsd_qr_gram`, and `dsd_qr_solve` and `dsd_qr_update` at each
-level). The rotation (63,594 cells) and the engine (about 124,000 cells) are
+level). The rotation (86,334 cells) and the engine (about 124,000 cells) are
 laid out whole although they are past that limit. The rotation has no parts
 and no size parameter, and the engine's sub-modules hold no registers and pass
 whole context records (tens of thousands of ports each), so a layout of one of
 them alone would time nothing of the engine's cycle. `make pnr` lays out the
 units and frames, and the two whole units run as `make pnr-unit
 UNIT=dsd_engine PNR_CELL_LIMIT=125000` and `make pnr-unit UNIT=dsd_rotate
-PNR_CELL_LIMIT=70000`, followed by `make pnr-report UNITS="dsd_engine
+PNR_CELL_LIMIT=90000`, followed by `make pnr-report UNITS="dsd_engine
 dsd_rotate"`.
 
 | layout | cells after layout | slow corner setup / hold (ps) | fast corner setup / hold (ps) |
 |---|---|---|---|
 | `dsd_regs` | 4,425 | +972.7 / +51.9 | +1024.6 / +33.1 |
-| `dsd_job_proc` | 5,588 | +821.3 / +35.4 | +954.7 / +27.4 |
+| `dsd_job_proc` | 5,634 | +814.7 / +30.7 | +949.1 / +29.4 |
 | `dsd_input_buf` | 36,960 | +419.5 / +52.8 | +768.7 / +12.0 |
 | `dsd_dispatch` | 26,896 | +505.2 / +26.8 | +800.7 / +20.2 |
 | `dsd_llr` | 55,410 | +432.0 / +40.8 | +759.8 / +20.6 |
 | `dsd_classifier` | 12,454 | +873.6 / +53.6 | +1516.1 / +13.6 |
 | `dsd_rob` | 20,836 | +913.3 / +25.1 | +997.5 / +23.9 |
 | `dsd_packer` | 6,314 | +1332.4 / +38.5 | +1700.8 / +25.7 |
-| `dsd_health` | 10,127 | +801.3 / +53.7 | +945.2 / +35.5 |
+| `dsd_health` | 10,380 | +722.0 / +56.2 | +900.0 / +35.6 |
 | `dsd_qr_scale` | 40,311 | +1037.8 / +38.8 | +1707.2 / +23.0 |
 | `dsd_qr_gram` | 62,862 | +547.6 / +39.9 | +1303.2 / +27.6 |
 | `dsd_qr_solve`, level 0 | 32,965 | +903.2 / +27.3 | +1772.0 / +25.5 |
@@ -171,16 +171,17 @@ dsd_rotate"`.
 | `dsd_qr_update`, level 1 | 55,463 | +290.1 / +45.7 | +1188.8 / +24.3 |
 | `dsd_qr_update`, level 2 | 52,686 | +377.1 / +47.6 | +1261.0 / +23.2 |
 | `dsd_qr_update`, level 3 | 44,693 | +447.5 / +36.1 | +1323.8 / +20.5 |
-| `dsd_rotate` (whole) | 78,963 | +590.1 / +51.4 | +957.0 / +16.7 |
+| `dsd_rotate` (whole) | 110,841 | +493.2 / +44.7 | +890.0 / +13.6 |
 | `dsd_engine` (whole) | 143,328 | +388.6 / +32.3 | +764.6 / +9.3 |
 
 Every layout routes every net with no router DRC violation, and the
 equivalence checker proves each routed netlist equal to its RTL (`make
-pnr-report`). The rows of `dsd_regs`, `dsd_job_proc`, `dsd_input_buf`,
-`dsd_dispatch`, `dsd_llr`, `dsd_health` and `dsd_rotate` are from layouts of
-the design with iterative detection, run with SYNTH_THREADS=3 and
-PNR_CORES=3. The classifier, the reorder buffer, the packer, the QR frames and
-the engine were not laid out again, so their rows are from earlier layouts.
+pnr-report`). The rows of `dsd_job_proc`, `dsd_health` and `dsd_rotate` are
+from layouts of the design with eight receive antennas, and those of
+`dsd_regs`, `dsd_input_buf`, `dsd_dispatch` and `dsd_llr` from the design with
+iterative detection, all run with SYNTH_THREADS=3 and PNR_CORES=3. The
+classifier, the reorder buffer, the packer, the QR frames and the engine were
+not laid out again, so their rows are from earlier layouts.
 The register file's and the LLR unit's ports need more edge than their cells'
 area gives, so their dies are drawn at 30 % and 18 % utilisation. The proofs
 hold every x of a reference strictly, and no reference has one. Cell counts include the hold buffers, which are many because
@@ -202,7 +203,7 @@ hold.
 | the same REs at T1 = 40, b = [2 2 2 2] (cap 60, not the default setting) | at most 1.25 times | 1.0169 times (9.905e-3) | `make test` (`target_ber_t40`) |
 | classifier decisions (N = 16, VBIAS = 6, NS = NI = 2, desired 16-QAM, interferers QPSK or 16-QAM, 16 to 19 dB, 1,096 groups) equal to the floating-point extended-alphabet ML vote | at least 99 % | 99.54 % (1,091 groups) | `make test` (`target_classifier`) |
 | one 273-PRB symbol in interference mode, NS = NI = 2, T1 = 20, b = [4 4 4 4] (3,276 REs, cap 32) | none promised | 13,546 cycles | `make test` (`target_intf_symbol`) |
-| fuzzed jobs checked against the model (seed 1; 2,081 drawn, 939 of them interference jobs, 844 of those checked; 569 iterative jobs, 490 of those checked; 176 abandoned by resets before they sent a beat; 345 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 22 status writes failing after a failed descriptor fetch; 60 runs of lost packets in a row, k = 1 to 9: 7, 4, 3, 5, 1, 1, 4, 3 and 32, every job with the code of the interface chapter's table, and 32 recoveries past the window; stale packets on the channel and sample streams at ages 1, 32,767, 32,768, 65,527 and others: 12, 20, 20, 20 and 68; a-priori packets 21 short, 21 long, 21 cut by a start bit, 11 lost, with a lost start bit or made stale, 73 stale copies ahead, 211 strays during plain jobs, 142 jobs with bytes of -128, 9 with APRI_SCALE = 0) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
+| fuzzed jobs checked against the model (seed 1; 2,116 drawn, 884 of them interference jobs, 754 of those checked; 566 iterative jobs, 455 of those checked; 218 abandoned by resets before they sent a beat; 380 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 22 status writes failing after a failed descriptor fetch; 59 runs of lost packets in a row, k = 1 to 9: 6, 3, 7, 4, 4, 1, 1, 2 and 31, every job with the code of the interface chapter's table, and 31 recoveries past the window; stale packets on the channel and sample streams at ages 1, 32,767, 32,768, 65,527 and others: 11, 19, 19, 19 and 65; a-priori packets 22 short, 22 long, 22 cut by a start bit, 32 lost, with a lost start bit or made stale, 53 stale copies ahead, 215 strays during plain jobs, 141 jobs with bytes of -128, 6 with APRI_SCALE = 0; 88 aborts, 5 of them ignored with the table empty; 101 time-outs declared by the model, 22 of them in or right after a batch with an abort) | 2,000, no hang, no unflagged corrupted LLR | 2,001 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | iterative detection in the block, the same REs and priors as `make apri-measure`: I_E of the extrinsic bytes and sign BER of L_D at I_A 0.2, 0.5 and 0.8 (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 6.94e-4 | `make apri-ber` |
 | iterative detection on the model, BER test's REs with a-priori LLRs at I_A 0.2, 0.5 and 0.8: extrinsic information I_E and sign BER of L_D (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 7.0e-4 | `make apri-measure` |
 | QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
@@ -210,16 +211,16 @@ hold.
 | issue slots beyond the visits of any RE, not counting the passes that prepare an extended level (plain, decided, extended, re-run and resumed runs) | at most 2 | 2 (1 for extended runs) | `make test` (`engine`) |
 | line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 98.70 % of lines, 97.79 % of branches (12 and 18 points excluded), every required cover point of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 44 rows (30 drawn across the units, three of them replaced when their lines were gone, 3 for the health counters, 3 for the classifier and 8 for the RTL of iterative detection): 39 killed, M06, M08, M28 and M43 proved equivalent with eqy, M30 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 47 rows (30 drawn across the units, four of them replaced when their lines were gone, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, and 3 for the engine package), each unit test from its random initial state: 39 killed, M06, M08, M28, M43, M49, M50 and M51 proved equivalent with eqy, M30 waived | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 124,242 cells, −84.0 ps (missed), +18.2 ps (run with SYNTH_THREADS=3) | `make synth-engine` |
 | QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | register file alone: cells, setup slack, hold slack | met | 1,847 cells, +1124.1 ps, +28.9 ps | `make synth-unit UNIT=dsd_regs` |
-| job processor alone: cells, setup slack, hold slack | met | 3,668 cells, +339.5 ps, +26.0 ps | `make synth-unit UNIT=dsd_job_proc` |
+| job processor alone: cells, setup slack, hold slack | met | 3,679 cells, +330.4 ps, +27.0 ps | `make synth-unit UNIT=dsd_job_proc` |
 | input buffer alone: cells, setup slack, hold slack | met | 29,175 cells, +53.6 ps, +6.5 ps | `make synth-unit UNIT=dsd_input_buf` |
-| rotation alone: cells, setup slack, hold slack | met | 63,594 cells, +144.1 ps, +22.3 ps | `make synth-unit UNIT=dsd_rotate` |
+| rotation alone: cells, setup slack, hold slack | met | 86,334 cells, +88.9 ps, +22.3 ps | `make synth-unit UNIT=dsd_rotate` |
 | dispatcher alone: cells, setup slack, hold slack | met | 16,927 cells, +143.8 ps, +23.0 ps | `make synth-unit UNIT=dsd_dispatch` |
 | LLR unit alone: cells, setup slack, hold slack | met | 29,966 cells, +195.3 ps, +22.2 ps | `make synth-unit UNIT=dsd_llr` |
-| health counters alone: cells, setup slack, hold slack | met | 7,627 cells, +116.9 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
+| health counters alone: cells, setup slack, hold slack | met | 7,794 cells, +163.0 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,260,224 cells, −352.8 ps (missed, inside an engine; −49.9 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (62 s) | `make gls` |
 | unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
@@ -257,8 +258,11 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   the slow corner, so the figure before layout is pessimistic, but the whole
   design has not been laid out. Outside the engines the worst path is the
   rotation's first multiply stage (−49.9 ps, from a filter register with a
-  fan-out of 34 that synthesis leaves unbuffered), which meets alone by
-  +144.1 ps (`make synth-unit UNIT=dsd_rotate`) and after layout by +590.1 ps.
+  fan-out of 34 that synthesis leaves unbuffered). That figure is from the
+  rotation with lanes for four antennas. With lanes for eight antennas the
+  rotation alone meets by +88.9 ps (`make synth-unit UNIT=dsd_rotate`), its
+  worst path again a filter register of that stage, now with a fan-out of 36,
+  and after layout by +493.2 ps. `make synth` has not been run with it.
   The LLR unit's extrinsic stage, which ended the 20 worst paths outside the
   engines at −142.7 ps in the run before, now forms L_E with one carry chain
   and no longer shows among them.
@@ -266,19 +270,6 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   output register into the write data of the reorder buffer's macro. The path
   crosses two units, so no unit layout holds it, and the whole design has not
   been laid out, so its repair has not been seen.
-- An a-priori start beat taken in the same cycle as a plain job's last beat on
-  the channel or sample stream is judged by the plain job, where the interface
-  chapter ("Taking the packet") gives it to the next job. The intake learns that
-  the other packets have ended from their intakes' states, a cycle after that
-  beat, and judging it by the next job would need a combinational path from
-  those intakes into the a-priori TREADY. Only a beat numbered SEQ + W + 1 of
-  the plain job fares differently: it is dropped as stale instead of held.
-  `apri_meet` shows it at offset 0, where the start beat numbered P + W + 1 is
-  taken in the cycle of plain job P's last sample beat and iterative job P + 1,
-  whose own packet follows, ends as OK instead of FRAMING_ERROR with every RE
-  erased (`make test`, seed 1). The test is kept and listed in the Makefile's
-  `KNOWN_ISSUES`. Offsets -2, -1, 1 and 2 pass. The fuzz test draws no a-priori
-  number that this case would judge differently.
 - On the model, iterative detection with the start path and the same-bit
   reference (detection chapter, "Start path" and "Stage 2 with a-priori
   values") gives I_E 0.9593, 0.9773 and 0.9886 at I_A 0.2, 0.5 and 0.8 on the
@@ -356,19 +347,28 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   its bound checker, extended runs, resumes and re-runs included, with the
   passes that prepare an extended level counted apart.
 - Mutant M30 is waived on reasoning and not proved. M28 is proved
-  equivalent with the products and shifts cut out of both designs.
-- `make mutants` runs each unit test without the random initial state that
-  `make test` gives it, so the mutants are judged on the test's fixed start.
+  equivalent with the products and shifts cut out of both designs, and M50
+  with its product cut out.
+- The mutant table leans to control logic. 32 of its 47 rows are on lines
+  that the draw counts as control, where the requirements ("Verification and
+  sign-off") ask for half, because earlier draws of one or two lines took the
+  control half first.
 - The fuzz test checks a job cut by a reset only on the beats that left
   before the reset, and does not draw a few fault combinations that its
   predictions cannot follow (listed in `doc/verification.rst`, "Fuzz test").
-- The job-level model does not follow an abort on the channel and sample
-  streams, so the fuzz test does not let it count the time-out in or right
-  after a batch with an abort, nor from a failed status write until the jobs
-  are sent again. A time-out of the block there
-  would show as a difference from the model. The model also infers when a job
-  that meets a held beat starts its input from the ports (a beat for it, or
-  READY rising after a cycle without READY).
+- The job-level model does not count the time-out from a failed status write
+  until the jobs are sent again, because the host cannot see the cycle in
+  which the table emptied, so a time-out of the block there would show as a
+  difference from the model. The model infers from the ports when a job
+  starts its input. After a held beat that is a beat for it, or READY rising
+  after a cycle without READY. At an abort, a running job with no more than
+  one start beat on each stream, which the block may hold before the job's
+  input starts, counts no time-out until the abort has ended, and it is taken
+  as started only when beats follow the abort. The interface chapter leaves
+  open whether the jobs behind the running one in the table add to the drain
+  allowance at an abort, and whether the running job's input waits for the
+  end of a stale packet that it is dropping. The model's readings are listed
+  in `dv/model/README.rst` ("Where the specification is silent").
 - At the top level the a-priori stream's window and held beats are checked
   against the model cycle by cycle (`apri_plain_mix`, `apri_lost_packet`,
   `apri_stale_age`), but its drain allowance is not: `apri_timeout` sends the

@@ -7,6 +7,8 @@ localparam longint FUZZ_DRAIN_LIMIT = 50_000;
 localparam int FUZZ_MAX_DUMPS = 12;
 localparam int FUZZ_INTF_PERCENT = 50;
 localparam int FUZZ_APRI_PERCENT = 30;
+localparam int FUZZ_NR8_PERCENT = 40;
+localparam int FUZZ_NR_MISMATCH_PERCENT = 6;
 
 typedef struct {
   logic [AXIS_W-1:0] data;
@@ -39,6 +41,7 @@ class fuzz_run;
 
   // what the stimulus says about each RE
   bit framing;
+  bit nr_mismatch;
   bit must_erase[];
   bit shifted[];
   bit damaged;
@@ -101,6 +104,10 @@ int fuzz_apri_drawn = 0;
 int fuzz_apri_checked = 0;
 int fuzz_apri_turn = 0;
 int fuzz_apri_age_turn = 0;
+int fuzz_nr8_drawn = 0;
+int fuzz_cut_turn = 0;
+int fuzz_reset_turn = 0;
+int fuzz_nr8_checked = 0;
 // Jobs drawn plain only. A run of lost packets holds up a job while the sender
 // sends on, so an a-priori packet more than W jobs ahead of it would be
 // dropped as stale, which the table of lost packets does not foresee.
@@ -296,6 +303,7 @@ class fuzz_steps;
     job.vote_n = rng.range(0, 255);
     job.vbias = rng.range(0, 255);
     job.group_prbs = rng.range(0, 511);
+    job.nr = rng.chance(FUZZ_NR8_PERCENT) ? 8 : 4;
     if (rng.chance(FUZZ_INTF_PERCENT)) fuzz_shape_intf(job);
     if (!fuzz_plain_only && rng.chance(FUZZ_APRI_PERCENT)) begin
       job.apri = 1;
@@ -373,7 +381,7 @@ class fuzz_steps;
       run.faults = {run.faults, " desc:APRI_SCALE"};
       return;
     end
-    choice = rng.range(0, 18);
+    choice = rng.range(0, 19);
     if (job.ni > 0 && (choice inside {[5 : 6], [15 : 18]})) begin
       fuzz_malform_intf(run, choice);
       return;
@@ -446,9 +454,14 @@ class fuzz_steps;
         job.cand = 0;
         field = "CAND_UNUSED";
       end
-      default: begin
+      18: begin
         if (job.nt < 4) job.b[3] = rng.chance(50) ? 0 : rng.range(9, 15);
         field = "B_UNUSED";
+      end
+      default: begin
+        // the packets stay as built, at either NR
+        job.nr_code = rng.range(2, 3);
+        field = "NR";
       end
     endcase
     fuzz_note({"desc_", field});
@@ -636,8 +649,10 @@ class fuzz_steps;
     int prbs;
     int choice;
     int k;
+    int chan_beats;
     string name;
     job    = run.job;
+    chan_beats = job.chan_beats_per_prb();
     pkt    = chan ? job.chan_pkt : job.rx_pkt;
     size   = pkt.size();
     prbs   = job.num_prbs();
@@ -645,6 +660,11 @@ class fuzz_steps;
     choice = (forced >= 0) ? forced : rng.range(0, has_next ? 12 : 8);
     if ((choice == 3 || choice == 7) && chan && prbs < 2) choice = 1;
     if (choice == 4 && size < 3) choice = 1;
+    // at eight antennas every other cut of the sample packet falls inside an RE
+    if (!chan && job.rx_beats_per_re() > 1 && (choice == 0 || choice == 2 || choice == 3)) begin
+      fuzz_cut_turn++;
+      k = 2 * rng.range(1, size / 2 - 1) + fuzz_cut_turn % 2;
+    end
     // The job before waits for this packet's start beat, which must carry
     // SEQ + 1 for it. Without it that job would drop every later packet as stale.
     if (keep_start && (choice == 9 || choice == 11 || choice == 12)) choice = 1;
@@ -673,8 +693,9 @@ class fuzz_steps;
       3: begin
         // a start bit inside the packet with this job's own number, so that
         // the rest is a stale packet for the next job
-        if (chan) k = rng.range(1, prbs - 1) * BEATS_PER_PRB;
+        if (chan) k = rng.range(1, prbs - 1) * chan_beats;
         else pkt[k].user[16:1] = 16'(job.seq);
+        if (!chan) pkt[k].user[RX_TUSER_NR_BIT] = (job.rx_send_nr() == 8);
         pkt[k].user[0] = 1'b1;
         name = "extra_start";
       end
@@ -694,10 +715,10 @@ class fuzz_steps;
         if (!chan) begin
           name = "stale_copy";
         end else if (choice == 7) begin
-          pkt[rng.range(1, prbs-1)*BEATS_PER_PRB].user[1] = 1'b0;
+          pkt[rng.range(1, prbs-1)*chan_beats].user[1] = 1'b0;
           name = "header_clear";
         end else begin
-          pkt[rng.range(1, BEATS_PER_PRB-1)+BEATS_PER_PRB*rng.range(0, prbs-1)].user[1] = 1'b1;
+          pkt[rng.range(1, chan_beats-1)+chan_beats*rng.range(0, prbs-1)].user[1] = 1'b1;
           name = "header_set";
         end
       end
@@ -727,6 +748,11 @@ class fuzz_steps;
     endcase
     if (chan) run.chan_touched = 1;
     else run.rx_touched = 1;
+    // a cut that leaves the first beat of an eight-antenna RE taken alone
+    if (!chan && job.rx_beats_per_re() > 1 && k % 2 == 1 &&
+        (name == "short" || name == "extra_tlast" || name == "extra_start")) begin
+      fuzz_note({"rx_cut_in_re_", name});
+    end
     if (name == "lost" || name == "lost_start" || name == "stale_own") begin
       if (chan) run.waits_chan = 1;
       else run.waits_rx = 1;
@@ -963,29 +989,37 @@ class fuzz_steps;
     int res;
     int chan_taken;
     int rx_taken;
+    int chan_beats;
+    int rows;
+    int per_re;
     job = run.job;
     res = job.num_res();
+    chan_beats = job.chan_beats_per_prb();
+    rows = job.chan_send_nr();
+    per_re = job.rx_beats_per_re();
     run.must_erase = new[res];
     run.shifted = new[res];
     foreach (run.must_erase[r]) begin
-      run.must_erase[r] = run.framing;
+      run.must_erase[r] = run.framing || run.nr_mismatch;
       run.shifted[r] = 0;
     end
 
-    // beats of each packet taken before it ends or is found misframed
+    // beats of each packet taken before it ends or is found misframed; a
+    // sample packet cut inside an RE leaves that RE missing
     chan_taken = 0;
-    for (int i = 0; i < job.chan_pkt.size() && i < job.num_prbs() * BEATS_PER_PRB; i++) begin
+    for (int i = 0; i < job.chan_pkt.size() && i < job.num_prbs() * chan_beats; i++) begin
       if (i > 0 && job.chan_pkt[i].user[0]) break;
-      if (job.chan_pkt[i].user[1] != (i % BEATS_PER_PRB == 0)) break;
+      if (job.chan_pkt[i].user[1] != (i % chan_beats == 0)) break;
       chan_taken++;
       if (job.chan_pkt[i].last) break;
     end
     rx_taken = 0;
-    for (int i = 0; i < job.rx_pkt.size() && i < res; i++) begin
+    for (int i = 0; i < job.rx_pkt.size() && i < res * per_re; i++) begin
       if (i > 0 && job.rx_pkt[i].user[0]) break;
       rx_taken++;
       if (job.rx_pkt[i].last) break;
     end
+    rx_taken = rx_taken / per_re;
     if (job.ni > 0) intf_mark_weak(job);
     else mark_weak_columns(job);
     for (int g = 0; g < job.num_prbs() * GROUPS_PER_PRB; g++) begin
@@ -994,21 +1028,28 @@ class fuzz_steps;
       int last_beat;
       bit group_shifted;
       unit = g / GROUPS_PER_PRB;
-      last_beat = unit * BEATS_PER_PRB + 1 + NUM_RX * (g % GROUPS_PER_PRB) + NUM_RX - 1;
+      last_beat = unit * chan_beats + 1 + rows * (g % GROUPS_PER_PRB) + rows - 1;
       group_shifted = 0;
       if (last_beat < chan_taken) begin
-        header = unit * BEATS_PER_PRB;
+        header = unit * chan_beats;
         if (job.chan_pkt[header].data[32:0] != run.chan_clean[header].data[32:0]) group_shifted = 1;
-        for (int b = last_beat - NUM_RX + 1; b <= last_beat; b++) begin
+        for (int b = last_beat - rows + 1; b <= last_beat; b++) begin
           if (job.chan_pkt[b].data != run.chan_clean[b].data) group_shifted = 1;
         end
       end
       for (int s = 0; s < GROUP_RES; s++) begin
         int re;
+        bit re_shifted;
         re = g * GROUP_RES + s;
+        re_shifted = 0;
+        if (re < rx_taken) begin
+          for (int b = re * per_re; b < (re + 1) * per_re; b++) begin
+            if (job.rx_pkt[b].data != run.rx_clean[b].data) re_shifted = 1;
+          end
+        end
         if (last_beat >= chan_taken || re >= rx_taken) begin
           run.must_erase[re] = 1;
-        end else if (group_shifted || job.rx_pkt[re].data != run.rx_clean[re].data) begin
+        end else if (group_shifted || re_shifted) begin
           run.shifted[re] = 1;
         end else if (job.erase_missing[re] || job.sigma2[unit] == 0 || job.sat[unit]) begin
           run.must_erase[re] = 1;
@@ -1041,6 +1082,36 @@ class fuzz_steps;
     end
   endfunction
 
+  // The sender's NR against the descriptor's on one stream or both. The
+  // packet is sent whole at the other NR, or at the job's own length with
+  // only the start beat's bit wrong.
+  static function void fuzz_nr_mismatch(fuzz_run run);
+    tb_job job;
+    int other;
+    int streams;
+    bit whole;
+    string name;
+    job = run.job;
+    other = (job.nr == 8) ? 4 : 8;
+    streams = rng.range(0, 2);
+    whole = rng.chance(50);
+    if (whole) begin
+      if (streams != 1) job.chan_nr = other;
+      if (streams != 0) job.rx_nr = other;
+      job.build_chan_packet();
+      job.build_rx_packet();
+    end else begin
+      if (streams != 1) job.chan_pkt[0].data[CHAN_HEADER_NR_BIT] = (other == 8);
+      if (streams != 0) job.rx_pkt[0].user[RX_TUSER_NR_BIT] = (other == 8);
+    end
+    run.nr_mismatch = 1;
+    run.damaged = 1;
+    name = $sformatf("nr_mismatch_%s_%0d_to_%0d%s", (streams == 0) ? "chan" : (streams == 1) ? "rx" : "both",
+                     job.nr, other, whole ? "" : "_bit");
+    fuzz_note(name);
+    run.faults = {run.faults, " ", name};
+  endfunction
+
   static function fuzz_run fuzz_make(bit has_next, bit stall, bit faults_allowed, bit near_chan_ok,
                                         bit near_rx_ok, bit keep_chan_start, bit keep_rx_start,
                                         bit end_tlast, bit near_apri_ok, bit clean = 0);
@@ -1053,13 +1124,24 @@ class fuzz_steps;
     run.job = job;
     fuzz_shape(job);
     fuzz_data(run);
+    if (faults_allowed && !stall && !end_tlast && rng.chance(FUZZ_NR_MISMATCH_PERCENT)) begin
+      fuzz_nr_mismatch(run);
+    end
     run.chan_clean = job.chan_pkt;
     run.rx_clean   = job.rx_pkt;
     if (job.apri) fuzz_apri_drawn++;
+    if (job.nr == 8) fuzz_nr8_drawn++;
     if (stall && job.num_prbs() > 1) begin
+      int stall_beat;
       run.stall_unit = rng.range(1, job.num_prbs() - 1);
-      job.chan_pkt[run.stall_unit*BEATS_PER_PRB].delay = FUZZ_STALL;
-      job.rx_pkt[run.stall_unit*RES_PER_PRB].delay = FUZZ_STALL;
+      stall_beat = job.rx_beat_of(run.stall_unit * RES_PER_PRB);
+      // at eight antennas the stall sometimes falls between an RE's two beats
+      if (job.rx_beats_per_re() > 1 && rng.chance(50)) begin
+        stall_beat++;
+        fuzz_note("stall_in_re");
+      end
+      job.chan_pkt[job.chan_beat_of(run.stall_unit)].delay = FUZZ_STALL;
+      job.rx_pkt[stall_beat].delay = FUZZ_STALL;
       run.faults = {run.faults, $sformatf(" stall:unit%0d", run.stall_unit)};
       fuzz_note("stall");
     end else if (end_tlast) begin
@@ -1100,6 +1182,10 @@ class fuzz_steps;
       fuzz_intf_drawn++;
       fuzz_note("intf_job");
     end
+    if (job.nr == 8 && !run.tb_reject) begin
+      if (job.ni > 0) fuzz_note("nr8_intf_job");
+      if (job.apri) fuzz_note("nr8_apri_job");
+    end
     return run;
   endfunction
 
@@ -1114,7 +1200,7 @@ class fuzz_steps;
     if (reserved_bits) begin
       // APRI_SCALE ([23:16] of word 5) is a reserved field only in a plain job
       run.desc[0][31:17] = 15'(rng.next32());
-      run.desc[1] |= rng.next32() & 32'h0000_EC88;
+      run.desc[1] |= rng.next32() & 32'h0000_E088;
       run.desc[2][31:26] = 6'(rng.next32());
       run.desc[5][31:24] = 8'(rng.next32());
       run.desc[5][15:9]  = 7'(rng.next32());
@@ -1498,6 +1584,7 @@ class fuzz_steps;
       fuzz_by_code[code]++;
       fuzz_checked++;
       if (run.job.apri && !run.tb_reject) fuzz_apri_checked++;
+      if (run.job.nr == 8 && !run.tb_reject) fuzz_nr8_checked++;
       fuzz_next_check++;
     end
   endfunction
@@ -1688,6 +1775,7 @@ class fuzz_steps;
       again.shifted = new[old.shifted.size()];
       again.faults = old.faults;
       again.framing = old.framing;
+      again.nr_mismatch = old.nr_mismatch;
       again.rerun = 1;
       again.resent = 1;
       foreach (again.desc[w]) desc[32*w+:32] = again.desc[w];
@@ -1890,6 +1978,7 @@ class fuzz_steps;
     int stall_index;
     bit do_abort;
     bit do_reset;
+    bit reset_open;
     bit do_fetch_error;
     bit do_write_error;
     bit mid_error;
@@ -2007,6 +2096,10 @@ class fuzz_steps;
     end
     abort_at = do_abort ? start + rng.range(0, 250 * count) : -1;
     reset_at = do_reset ? start + rng.range(20, 300 * count) : -1;
+    // Every other reset waits for an open LLR packet, up to four times its drawn time,
+    // so that a short run also cuts a packet in the middle
+    reset_open = do_reset && (fuzz_reset_turn++ % 2 == 1);
+    if (reset_open) reset_at = start + 4 * (reset_at - start);
 
     forever begin
       if (cycle - start > FUZZ_BATCH_LIMIT) begin
@@ -2030,6 +2123,11 @@ class fuzz_steps;
       end
       if (irq) fuzz_serve_irq();
       fuzz_collect();
+      if (reset_open && fuzz_open.size() > 0) begin
+        fuzz_note("reset_on_open_packet");
+        fuzz_reset("reset");
+        break;
+      end
       if (lost_run && lost_k > SEQ_WINDOW && !lost_recovered && batch[lost_first].has_write) begin
         fuzz_recover(batch, lost_first, lost_chan);
         lost_recovered = 1;
@@ -2096,7 +2194,7 @@ class test_fuzz extends fuzz_steps;
       fail($sformatf("%0d LLR packets without a job", fuzz_packets.size()));
 
     codes = "";
-    for (int c = 0; c <= STATUS_ABORTED; c++)
+    for (int c = 0; c <= STATUS_NR_MISMATCH; c++)
       codes = {codes, $sformatf(" code%0d=%0d", c, fuzz_by_code[c])};
     $display("RESULT fuzz drawn=%0d checked=%0d%s hangs=%0d unflagged_corrupted_llrs=%0d", fuzz_drawn,
              fuzz_checked, codes, fuzz_hangs, fuzz_unflagged);
@@ -2105,6 +2203,9 @@ class test_fuzz extends fuzz_steps;
              "abandoned=%0d rule_only=%0d failed=%0d llrs=%0d", fuzz_abandoned, fuzz_rule_only,
              fuzz_failed_runs, fuzz_llrs_compared));
     $display("RESULT fuzz_resent jobs=%0d framing_error=%0d", fuzz_resent, fuzz_resent_framing);
+    $display("RESULT fuzz_nr8 drawn=%0d checked=%0d mismatch=%0d cut_in_re=%0d stall_in_re=%0d",
+             fuzz_nr8_drawn, fuzz_nr8_checked, fuzz_count_part("nr_mismatch_"),
+             fuzz_count_part("rx_cut_in_re_"), fuzz_count("stall_in_re"));
     $display("RESULT fuzz_abort aborts=%0d ignored=%0d timeouts=%0d timeouts_near_abort=%0d",
              fuzz_count("abort"), fuzz_count("abort_ignored"), fuzz_count("input_timeout"),
              fuzz_abort_timeouts);
@@ -2149,6 +2250,15 @@ class test_fuzz extends fuzz_steps;
     if (total >= 150 && 5 * fuzz_apri_drawn < fuzz_drawn) begin
       fail($sformatf("only %0d of %0d jobs drawn iterative", fuzz_apri_drawn, fuzz_drawn));
     end
+    if (total >= 150 && 10 * fuzz_nr8_drawn < 3 * fuzz_drawn) begin
+      fail($sformatf("only %0d of %0d jobs drawn at eight receive antennas", fuzz_nr8_drawn, fuzz_drawn));
+    end
+    if (total >= 150 && fuzz_count_part("nr_mismatch_") == 0) fail("fuzz never drew an NR mismatch");
+    if (total >= 1000) begin
+      string cuts[] = '{"rx_cut_in_re_short", "rx_cut_in_re_extra_tlast", "rx_cut_in_re_extra_start",
+                        "stall_in_re"};
+      foreach (cuts[c]) if (fuzz_count(cuts[c]) == 0) fail({"fuzz never drew ", cuts[c]});
+    end
 
     // every kind of event must have been drawn in a run of this size
     if (total >= 150) begin
@@ -2174,7 +2284,9 @@ class test_fuzz extends fuzz_steps;
           "apri_long",
           "apri_stale_copy",
           "apri_stray_own",
-          "apri_stray_stale"
+          "apri_stray_stale",
+          "nr8_intf_job",
+          "nr8_apri_job"
       };
       foreach (needed[n]) if (fuzz_count(needed[n]) == 0) fail({"fuzz never drew ", needed[n]});
       if (fuzz_count_part("lost_tlast_end") == 0) fail("fuzz never drew a lost TLAST at a batch end");
@@ -2224,7 +2336,8 @@ class test_fuzz extends fuzz_steps;
           "I_N",
           "I_G",
           "I_CAND",
-          "I_BUDGET"
+          "I_BUDGET",
+          "NR"
       };
       string apri_kinds[] = '{
           "apri_extra_start",

@@ -1430,7 +1430,7 @@ void test_abort_input(std::mt19937& rng) {
     ds[j].seq = 40 + j;
     ss[j] = make_job(ds[j], rng, 1000, 0.0, 50);
   }
-  const int chan_len = 2 * kBeatsPerPrb;
+  const int chan_len = 2 * chan_beats_per_prb(false);
   const int rx_len = 24;
 
   // Both packets started: the rest is drained to TLAST and adds nothing. Job

@@ -990,9 +990,28 @@ Point                       Observed (checker: expression)                 Test
 ``nr8_cut_reset``           top: reset asserted while half an RE is taken  ``nr8_cut_reset``
 =========================== ============================================== ==========================
 
-The eight-antenna tests, the targets at NR = 8 and the fuzz test's NR draws
-have not yet run against an RTL that takes NR = 8, so no point of this table
-has been seen hit and no figure is given here.
+Every point of this table was seen hit by the tests named on seed 1, run as
+``make test`` runs them, and every eight-antenna test passed there. The
+targets at NR = 8 gave these figures.
+
+=========================== ============================================== =======================
+Figure                      Value                                          Make target
+=========================== ============================================== =======================
+slot at NR = 8              157,707 cycles against 160,000                 ``make test``
+                                                                           (``target_slot_nr8``)
+sign BER of 8x4 16-QAM      0.010156 against 0.010144 for exhaustive ML,   ``make test``
+                            ratio 1.0012 against 1.25, no RE erased        (``target_ber_nr8``)
+classifier at NR = 8        1,096 of 1,096 groups equal to the             ``make test``
+                            floating-point rule, no limit                  (``target_classifier_nr8``)
+14 x 273 PRBs at NR = 8     183,766 cycles, 45,864 REs equal to the model  ``make test``
+                                                                           (``top_nr8_long``)
+=========================== ============================================== =======================
+
+``make fuzz`` (seed 1) drew 860 of its 2,135 jobs at NR = 8, 356 of them in
+interference mode and 191 iterative, and checked 698 of them. It drew 76 NR
+mismatches (48 jobs ended as NR_MISMATCH), 22 invalid NR codes, 14 cuts inside
+an RE by a start bit, a TLAST or a short packet (2, 6 and 6) and 2 stalls
+inside an RE, with no hang and no unflagged corrupted LLR.
 
 Coverage
 --------

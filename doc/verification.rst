@@ -186,16 +186,17 @@ the later jobs' packets again, and job J + 1, which runs while the host
 reacts, may end as INPUT_TIMEOUT instead of FRAMING_ERROR. ``RESULT
 fuzz_lost`` counts the runs by k and the recoveries.
 
-``make fuzz`` (seed 1) drew 2,116 jobs, 566 of them iterative, and checked
-2,001, 455 of them iterative, with no hang and no unflagged corrupted LLR. It
-drew 59 runs of lost packets in a row (k = 1 to 9: 6, 3, 7, 4, 4, 1, 1, 2 and
+``make fuzz`` (seed 1) drew 2,135 jobs, 639 of them iterative, and checked
+2,000, 474 of them iterative, with no hang and no unflagged corrupted LLR. It
+drew 60 runs of lost packets in a row (k = 1 to 9: 5, 5, 7, 2, 1, 6, 1, 2 and
 31), every job of them ending with the code of the table, and the host
-recovered past the window 31 times. 22 status writes failed after a failed
-descriptor fetch, 380 jobs were sent again after a failed status write and none
-of them ended as FRAMING_ERROR. Of 88 aborts, 5 were ignored with the table
-empty. The model declared 101 time-outs, 22 of them in a batch with an abort
+recovered past the window 31 times. 28 status writes failed after a failed
+descriptor fetch, 378 jobs were sent again after a failed status write and none
+of them ended as FRAMING_ERROR. Of 85 aborts, 7 were ignored with the table
+empty. The model declared 123 time-outs, 34 of them in a batch with an abort
 or in the batch right after it, and the block matched the model on every job
-checked there.
+checked there. These figures are from the run with jobs at eight receive
+antennas among them (see "Eight receive antennas").
 
 Some combinations are not drawn, because the testbench could not predict them
 from the stimulus alone. The failed job and the jobs behind it take no fault

@@ -186,16 +186,17 @@ the later jobs' packets again, and job J + 1, which runs while the host
 reacts, may end as INPUT_TIMEOUT instead of FRAMING_ERROR. ``RESULT
 fuzz_lost`` counts the runs by k and the recoveries.
 
-``make fuzz`` (seed 1) drew 2,116 jobs, 566 of them iterative, and checked
-2,001, 455 of them iterative, with no hang and no unflagged corrupted LLR. It
-drew 59 runs of lost packets in a row (k = 1 to 9: 6, 3, 7, 4, 4, 1, 1, 2 and
+``make fuzz`` (seed 1) drew 2,135 jobs, 639 of them iterative, and checked
+2,000, 474 of them iterative, with no hang and no unflagged corrupted LLR. It
+drew 60 runs of lost packets in a row (k = 1 to 9: 5, 5, 7, 2, 1, 6, 1, 2 and
 31), every job of them ending with the code of the table, and the host
-recovered past the window 31 times. 22 status writes failed after a failed
-descriptor fetch, 380 jobs were sent again after a failed status write and none
-of them ended as FRAMING_ERROR. Of 88 aborts, 5 were ignored with the table
-empty. The model declared 101 time-outs, 22 of them in a batch with an abort
+recovered past the window 31 times. 28 status writes failed after a failed
+descriptor fetch, 378 jobs were sent again after a failed status write and none
+of them ended as FRAMING_ERROR. Of 85 aborts, 7 were ignored with the table
+empty. The model declared 123 time-outs, 34 of them in a batch with an abort
 or in the batch right after it, and the block matched the model on every job
-checked there.
+checked there. These figures are from the run with jobs at eight receive
+antennas among them (see "Eight receive antennas").
 
 Some combinations are not drawn, because the testbench could not predict them
 from the stimulus alone. The failed job and the jobs behind it take no fault
@@ -990,9 +991,28 @@ Point                       Observed (checker: expression)                 Test
 ``nr8_cut_reset``           top: reset asserted while half an RE is taken  ``nr8_cut_reset``
 =========================== ============================================== ==========================
 
-The eight-antenna tests, the targets at NR = 8 and the fuzz test's NR draws
-have not yet run against an RTL that takes NR = 8, so no point of this table
-has been seen hit and no figure is given here.
+Every point of this table was seen hit by the tests named on seed 1, run as
+``make test`` runs them, and every eight-antenna test passed there. The
+targets at NR = 8 gave these figures.
+
+=========================== ============================================== =======================
+Figure                      Value                                          Make target
+=========================== ============================================== =======================
+slot at NR = 8              157,707 cycles against 160,000                 ``make test``
+                                                                           (``target_slot_nr8``)
+sign BER of 8x4 16-QAM      0.010156 against 0.010144 for exhaustive ML,   ``make test``
+                            ratio 1.0012 against 1.25, no RE erased        (``target_ber_nr8``)
+classifier at NR = 8        1,096 of 1,096 groups equal to the             ``make test``
+                            floating-point rule, no limit                  (``target_classifier_nr8``)
+14 x 273 PRBs at NR = 8     183,766 cycles, 45,864 REs equal to the model  ``make test``
+                                                                           (``top_nr8_long``)
+=========================== ============================================== =======================
+
+``make fuzz`` (seed 1) drew 860 of its 2,135 jobs at NR = 8, 356 of them in
+interference mode and 191 iterative, and checked 698 of them. It drew 76 NR
+mismatches (48 jobs ended as NR_MISMATCH), 22 invalid NR codes, 14 cuts inside
+an RE by a start bit, a TLAST or a short packet (2, 6 and 6) and 2 stalls
+inside an RE, with no hang and no unflagged corrupted LLR.
 
 Coverage
 --------

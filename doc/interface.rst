@@ -471,8 +471,8 @@ packet. The cut can be a TLAST on the RE's first beat, a start bit on the beat
 after it, a time-out, an abort or a reset. A half RE never pairs with a beat
 of the next packet. As an example, a job at NR = 8 with 12 REs (24 beats)
 receives 13 beats and then the start beat of the next job's packet. REs 0 to
-5 are taken, the 13th beat is discarded, REs 6 to 11 are missing, so groups 1
-and 2 are erased, and the job ends as LENGTH_ERROR. The next job takes its
+5 are taken, the 13th beat is discarded, REs 6 to 11 are missing and leave as
+erasures, and the job ends as LENGTH_ERROR. The next job takes its
 packet from that start beat.
 
 The time-out counter of the running job counts every cycle in which at least

@@ -77,7 +77,9 @@ module tb_engine;
     EV_START_CAPPED,
     EV_START_RETRACE,
     EV_NU_BELOW_D,
-    EV_SKIP_BELOW
+    EV_SKIP_BELOW,
+    EV_THR_SATURATED,
+    EV_REACH_SATURATED
   } event_e;
 
   // A-priori values of an iterative task, aimed at the plain search's path where they
@@ -950,7 +952,7 @@ module tb_engine;
         stage1_only(t);
       end
       if (tb_engine_event(t, int'(kind)) != 0) begin
-        name = $sformatf("%s_%s", (kind == EV_SKIP_BELOW) ? "s2" : "s1", kind.name());
+        name = $sformatf("%s_%s", (kind >= EV_SKIP_BELOW) ? "s2" : "s1", kind.name());
         hits[name]++;
       end else begin
         $error("tb_engine: directed task %s misses its event", kind.name());
@@ -1727,6 +1729,15 @@ module tb_engine;
              iterative_re, iterative_slots, iterative_visits, wait_total, wait_worst);
     $display("tb_engine: open stage-2 cases checked for full paths: %0d", open_checked);
 
+    // Branch thresholds that saturate. These run after the figures above so that they
+    // leave them as they were.
+    for (int n = 0; n < 4; n++) begin
+      send_event(EV_THR_SATURATED, 4);
+      send_event(EV_REACH_SATURATED, 4);
+      drain(20000);
+    end
+    $display("tb_engine: saturated branch thresholds done, %0d checked", checked_count);
+
     foreach (hits[name]) begin
       $display("tb_engine: event %s reached %0d times", name, hits[name]);
     end
@@ -1842,7 +1853,9 @@ module tb_engine;
           "iterative_RUN_KIND_DECIDED",
           "iterative_RUN_KIND_RERUN",
           "iterative_RUN_KIND_RESUME",
-          "s2_EV_SKIP_BELOW"
+          "s2_EV_SKIP_BELOW",
+          "s2_EV_THR_SATURATED",
+          "s2_EV_REACH_SATURATED"
       };
       foreach (needed[n]) begin
         if (!hits.exists(needed[n])) begin

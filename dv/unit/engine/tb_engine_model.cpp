@@ -49,7 +49,9 @@ enum Event {
   kStartRetrace = 19,
   kNuBelowD = 20,
   kSkipBelow = 21,
-  kEventCount = 22
+  kThrSaturated = 22,
+  kReachSaturated = 23,
+  kEventCount = 24
 };
 
 constexpr int kDen[4] = {2, 10, 42, 170};
@@ -173,6 +175,21 @@ dsd::Task skip_below_task(std::mt19937& rng) {
   return t;
 }
 
+// A plain task of four levels with large weights and every centre near its clamp,
+// so that d alone comes near 2^24 - 1; L_max is drawn over its whole field
+dsd::Task far_task(std::mt19937& rng) {
+  dsd::Task t = plain_task(rng, 4, -1, draw(rng, 8, 40));
+  for (int k = 0; k < t.nt; k++) {
+    int reach = (dsd::mod_side(t.level_mod[k]) + 8) * 1024;
+    t.weight[k] = draw(rng, 32768, 65535);
+    t.factor[k] = factor_of(t.level_mod[k], t.weight[k]);
+    t.ybar[k].re = (rng() % 2 ? 1 : -1) * draw(rng, reach - 2048, reach - 1);
+    t.ybar[k].im = (rng() % 2 ? 1 : -1) * draw(rng, reach - 2048, reach - 1);
+  }
+  t.lmax = draw(rng, 200, 65535);
+  return t;
+}
+
 // Random a-priori values on the desired levels, a quarter of them zero, at a random scale
 void add_priors(std::mt19937& rng, dsd::Task& t) {
   t.apri = true;
@@ -284,6 +301,30 @@ void events_of(const dsd::Task& t, bool hit[kEventCount]) {
     for (int k = 1; k < t.ns; k++)
       if (!t.drop[k] && !t.drop[k - 1] && kept(k) > 0 && kept(k - 1) == 0) hit[kSkipBelow] = true;
 
+  // A counter path whose branch threshold d + L_max + reach saturates at 2^24 - 1, with d
+  // itself below it
+  hit[kThrSaturated] = tr.have_leaf && tr.counter_paths > 0 && tr.d_ml < dsd::kMetricMax &&
+                       uint64_t(tr.d_ml) + uint64_t(t.lmax) > dsd::kMetricMax;
+
+  // The same through the reach alone: d + L_max stays below 2^24 - 1, and a counter level
+  // has a path bit below it whose agreement s_b L_A takes the sum past it. Without a cap
+  // hit in stage 2 every kept path of every level was started.
+  if (tr.have_leaf && tr.priors && !out.result.s2_cap_hit && uint64_t(tr.d_ml) + uint64_t(t.lmax) <= dsd::kMetricMax) {
+    int64_t room = int64_t(dsd::kMetricMax) - int64_t(tr.d_ml) - int64_t(t.lmax);
+    int64_t below = 0;
+    for (int k = 0; k < t.ns; k++) {
+      if (t.drop[k]) continue;
+      int kept = std::min(t.b[nt - 1 - k], dsd::mod_bits(t.level_mod[k]));
+      if (kept > 0 && below > room) hit[kReachSaturated] = true;
+      if (t.level_interferer[k]) continue;
+      int label = dsd::label_of_indices(t.level_mod[k], tr.index_re[k], tr.index_im[k]);
+      for (int q = 0; q < dsd::mod_bits(t.level_mod[k]); q++) {
+        int llr = t.apri_llr[k][q];
+        below = std::max<int64_t>(below, ((label >> q) & 1) ? -llr : llr);
+      }
+    }
+  }
+
   // The visited leaf of the best path has a sibling with a lower increment
   if (tr.have_leaf && t.level_mod[0] == 1) {
     std::vector<dsd::Child> children =
@@ -336,6 +377,22 @@ dsd::Task draw_for(std::mt19937& rng, int event) {
       return t;
     }
     case kSkipBelow: return skip_below_task(rng);
+    case kThrSaturated: {
+      dsd::Task t = far_task(rng);
+      if (rng() % 2) add_priors(rng, t);
+      return t;
+    }
+    case kReachSaturated: {
+      // Strong priors and a small L_max widen the window of d that the reach alone can push over
+      dsd::Task t = far_task(rng);
+      add_priors(rng, t);
+      int scale = draw(rng, 128, 255);
+      for (int k = 0; k < t.ns; k++)
+        for (int q = 0; q < dsd::mod_bits(t.level_mod[k]); q++)
+          if (t.apri_llr[k][q] != 0) t.apri_llr[k][q] = draw(rng, -127, 127) * scale;
+      t.lmax = draw(rng, 200, 1000);
+      return t;
+    }
     default: return plain_task(rng, draw(rng, 2, 4), -1, draw(rng, 8, 40));
   }
 }

@@ -1013,17 +1013,25 @@ module tb_engine;
   function automatic void count_iterative_events(input result_t r, input task_t t);
     logic above;
     logic missing;
+    logic clip_high;
+    logic clip_low;
     above = 1'b0;
     missing = 1'b0;
+    clip_high = 1'b0;
+    clip_low = 1'b0;
     for (int l = 0; l < int'(r.ns); l++) begin
       hits[$sformatf("iter_mod%0d", int'(r.level_mod[l]))]++;
       for (int q = 0; q < int'(mod_bits(r.level_mod[l])); q++) begin
         above |= !r.missing[l][q] && ($signed(r.delta[l][q]) > $signed({2'b00, t.lmax}));
         missing |= r.missing[l][q];
+        clip_high |= !r.missing[l][q] && ($signed(r.delta[l][q]) == (1 <<< APRI_DELTA_W) - 1);
+        clip_low |= !r.missing[l][q] && ($signed(r.delta[l][q]) == 1 - (1 <<< APRI_DELTA_W));
       end
     end
     if (above) hits["iter_delta_above_lmax"]++;
     if (missing) hits["iter_missing"]++;
+    if (clip_high) hits["iter_delta_clip_high"]++;
+    if (clip_low) hits["iter_delta_clip_low"]++;
     if (r.s1_cap_hit) hits["iter_s1_cap_hit"]++;
     if (r.s2_cap_hit) hits["iter_s2_cap_hit"]++;
     if (r.counter_beat_ml) hits["iter_counter_beat_ml"]++;
@@ -1843,6 +1851,8 @@ module tb_engine;
           "iter_mod2",
           "iter_mod3",
           "iter_delta_above_lmax",
+          "iter_delta_clip_high",
+          "iter_delta_clip_low",
           "iter_missing",
           "iter_s1_cap_hit",
           "iter_s2_cap_hit",

@@ -1443,6 +1443,79 @@ module tb_input_apri;
     play_phase("beat in the first cycle after reset", 60);
   endtask
 
+  // Framing corners that the random phases seldom reach
+  task automatic phase_edges();
+    logic [SEQ_W-1:0] seq;
+    job_s job;
+    int first;
+    clear_phase();
+    timeout_limit = 1 << 24;
+    seq = 16'd40000;
+
+    // One-beat packets, for a rejected iterative job and for one that expects more
+    job = new_job(seq, 1'b1);
+    job.reject = 1'b1;
+    jobs.push_back(job);
+    add_packet(seq, 1, 0);
+    jobs.push_back(new_job(seq + 16'd1, 1'b1));
+    add_packet(seq + 16'd1, 1, 1);
+
+    // A stale packet without TLAST, cut by the job's own start beat
+    jobs.push_back(new_job(seq + 16'd2, 1'b1));
+    add_packet(seq - 16'd300, 3, 2, 0, 8, 1'b0);
+    add_packet(seq + 16'd2, job_beats(jobs[$]), 2);
+    play_phase("edges", 70);
+
+    // Flush with the packet started and no TLAST: the drain ends at the next job's start
+    // beat, which that job takes after the flush
+    clear_phase();
+    timeout_limit = 1 << 24;
+    job = new_job(seq + 16'd10, 1'b1, 6);
+    job.cut_kind = CUT_FLUSH;
+    job.cut_beats = 3;
+    jobs.push_back(job);
+    first = sends.size();
+    add_packet(seq + 16'd10, job_beats(job), 0, 0, 8, 1'b0);
+    jobs.push_back(new_job(seq + 16'd11, 1'b1));
+    add_packet(seq + 16'd11, job_beats(jobs[$]), 0);
+    for (int beat = first + 3; beat < sends.size(); beat++) sends[beat].gate_end = 0;
+    play_phase("drain cut by a start beat", 60);
+
+    // With the rotation stopped, a job of 515 beats (7 symbols of 7 PRBs at n = 14) fills
+    // the FIFO and the unpacker's window, so the next job's own start beat waits for room
+    clear_phase();
+    timeout_limit = 1 << 24;
+    job = new_job(seq + 16'd20, 1'b1, 7);
+    job.symbols = 7;
+    job.prbs = 7;
+    jobs.push_back(job);
+    add_packet(seq + 16'd20, job_beats(job), 0);
+    jobs.push_back(new_job(seq + 16'd21, 1'b1));
+    add_packet(seq + 16'd21, job_beats(jobs[$]), 1);
+    foreach (sends[index]) sends[index].gap = 0;
+    fork
+      begin
+        int wait_cycles;
+        ready_percent = 0;
+        phase_on = 1'b1;
+        wait_cycles = 0;
+        do begin
+          @(posedge clk);
+          wait_cycles++;
+        end while (!(s_axis_apri_tvalid && s_axis_apri_tready && s_axis_apri_tuser[0] &&
+                     s_axis_apri_tuser[SEQ_W:1] == seq + 16'd21) && wait_cycles < 5000);
+        repeat (4) @(posedge clk);
+        if (dut.fifo_level != APRI_FIFO_DEPTH || !active_q || job_now != 1) begin
+          $error("tb_input_apri: start beat of the second job not held at a full FIFO (%0d beats)",
+                 dut.fifo_level);
+          errors++;
+        end
+        ready_percent = 60;
+      end
+    join_none
+    play_phase("start beat at a full FIFO", 0);
+  endtask
+
   initial begin
     int seed;
     string listed[$];
@@ -1484,6 +1557,7 @@ module tb_input_apri;
     phase_discard();
     phase_reset();
     phase_mix(1, 16, 2);
+    phase_edges();
 
     listed = '{
         "apri_straddle",

@@ -125,10 +125,23 @@ interface chapter's rule, with dropped beats counted as idle and the drain
 allowance of each stream. So a stalled stream, a lost TLAST at the end of a
 batch with no job behind it, and a run of lost packets past the window all end
 as INPUT_TIMEOUT in the model by themselves. The model does not count from a
-failed status write until the jobs are sent again, nor in or right after a
-batch with an abort, because the channel and sample streams of the model do not
-follow an abort. Those batches draw no stall, no lost TLAST at their end and no
-lost packets in a row, which only a time-out would end.
+failed status write until the jobs are sent again.
+
+The model follows an abort on every stream as well (the model's README,
+"Abort"). The testbench gives it the cycle of the edge that completes the CTRL
+write with ABORT = 1, seen at the AXI4-Lite ports, and, once ABORT_DONE is
+served and before CTRL.ENABLE is written again, the first run without a status
+write, which is the first that was not in the job table. An abort that the
+block ignored is ended in the same way once CTRL has been read back. So the
+time-out counts in and after batches with an abort like anywhere else, and
+those batches draw stalls and a lost TLAST at their end too. The packets of
+the aborted jobs that had not started are dropped as stale by the jobs after
+the restart, and a stall inside such a packet can time out the job that drops
+it. ``RESULT fuzz_abort`` gives the aborts, the ignored ones, all time-outs
+that the model declared and those in a batch with an abort or the batch right
+after it, and a run of 1,000 jobs or more fails when there is none of the
+last.
+Batches of lost packets in a row still never follow a batch with an abort.
 
 Stale packets are drawn 1, 32,767, 32,768 or 65,527 (SEQ + W + 1) jobs old,
 or at a random age from 2 to 65,500, on both streams, ahead of a job's own
@@ -149,15 +162,17 @@ fault on the a-priori packet, the kind drawn by turn: short at TLAST, long, cut
 by a start bit with the job's own number, a stale copy ahead of it, the packet
 lost, its start bit lost, or its own number made stale. A job whose packet is
 lost waits for a later start beat or for the time-out, so the last three kinds
-are drawn only while the model counts the time-out and never at or behind a
-failed status write. One plain job in five gets a stray a-priori packet of one
+are drawn only where a later job of the batch follows and never at or behind
+a failed status write. The kinds are drawn by turn from the short packet on,
+so that ``fuzz_quick`` meets the short and long packets and the stale copy. One plain job in five gets a stray a-priori packet of one
 to three beats, numbered with the job's own number or stale, and a tenth of the
 malformed iterative descriptors get APRI_SCALE = 0. Stale a-priori packets are
 1, 32,767 or 32,768 jobs old or of a random age from 16 to 65,500. The lowest
 random age is 16 because an earlier job of the batch can judge the packet, and
 to that job a smaller age can be a number within the window. SEQ + W + 1 is not
-drawn on the a-priori stream, because the only case where it matters is the
-known issue of ``apri_meet`` (README, "Known issues"). ``RESULT fuzz_apri``
+drawn on the a-priori stream, because its outcome after a plain job depends on
+the cycle in which its start beat meets the job's last sample beat, which the
+fuzz model does not follow and ``apri_meet`` sweeps instead. ``RESULT fuzz_apri``
 gives the iterative jobs drawn and checked and the count of each a-priori fault
 and data kind.
 
@@ -171,19 +186,22 @@ the later jobs' packets again, and job J + 1, which runs while the host
 reacts, may end as INPUT_TIMEOUT instead of FRAMING_ERROR. ``RESULT
 fuzz_lost`` counts the runs by k and the recoveries.
 
-``make fuzz`` (seed 1) drew 2,081 jobs, 569 of them iterative, and checked
-2,000, 490 of them iterative, with no hang and no unflagged corrupted LLR. It
-drew 60 runs of lost packets in a row (k = 1 to 9: 7, 4, 3, 5, 1, 1, 4, 3 and
-32), every job of them ending with the code of the table, and the host
-recovered past the window 32 times. 22 status writes failed after a failed
-descriptor fetch, 345 jobs were sent again after a failed status write and none
-of them ended as FRAMING_ERROR, and the model declared 76 time-outs.
+``make fuzz`` (seed 1) drew 2,116 jobs, 566 of them iterative, and checked
+2,001, 455 of them iterative, with no hang and no unflagged corrupted LLR. It
+drew 59 runs of lost packets in a row (k = 1 to 9: 6, 3, 7, 4, 4, 1, 1, 2 and
+31), every job of them ending with the code of the table, and the host
+recovered past the window 31 times. 22 status writes failed after a failed
+descriptor fetch, 380 jobs were sent again after a failed status write and none
+of them ended as FRAMING_ERROR. Of 88 aborts, 5 were ignored with the table
+empty. The model declared 101 time-outs, 22 of them in a batch with an abort
+or in the batch right after it, and the block matched the model on every job
+checked there.
 
 Some combinations are not drawn, because the testbench could not predict them
 from the stimulus alone. The failed job and the jobs behind it take no fault
 that needs the next job's start bit, and that batch has no newer packet and
-no stall. A lost TLAST at the end of a batch comes without an abort or a
-status-write error in the batch. Outside the batches of lost packets, a job
+no stall. A lost TLAST at the end of a batch comes without a status-write
+error in the batch. Outside the batches of lost packets, a job
 that looks past its own packet for the next start bit (its packet or start bit
 lost, or its own number made stale) is followed by a job whose packet on that
 stream keeps its start beat, so that random faults never lose more than one
@@ -698,8 +716,7 @@ I_A   I_E, block   I_E, floating point   sign BER of L_D,    sign BER, floating 
 ===== ============ ===================== =================== =========================
 
 ``target_slot_apri`` took 158,533 cycles against 160,000 in ``make test``.
-``apri_meet`` fails at offset 0, where the RTL judges the start beat by the
-plain job. It is a known issue of the README and stays in the suite.
+``apri_meet`` passes at every offset from -2 to +2 (``make test``, seed 1).
 
 The a-priori meeting row "CTRL.ABORT in the cycle an a-priori start beat is
 taken" of the interface chapter is not swept by ``apri_meet``. ``apri_abort``
@@ -997,13 +1014,21 @@ copy of ``rtl/`` and ``dv/`` in the build folder and runs the unit test named
 in its row, so the product never carries one. A row gives the file, the line,
 the old and the new text and the test. A mutant is killed when its test fails,
 and the testbench's cycle watchdog counts as a failure. A build error or a
-wall-clock time-out does not. The unit tests run here without the random
-initial state that ``make test`` gives them.
+wall-clock time-out does not. The test output of each row is kept as
+``test.log`` in its folder under ``build/mutants``.
+
+Each row runs its unit test with the same options as ``make test``, so the
+unit starts from the same random initial state. The script takes the specs
+from ``UNIT_TESTS`` in the Makefile. ``make mutants`` passes them in, and a
+run on its own asks make for them, so the two cannot drift apart.
 
 ``mutants.py draw`` picks the lines of one unit with ``shuf`` and a seed, and
 applies one operator from a fixed list to each (comparisons, ``&&`` and
 ``||``, ``+`` and ``-``, single-bit constants, ``!`` and ``~``). Half of each
 draw, rounded up, comes from lines that the script counts as control logic.
+``--file`` limits a draw to one file of the unit, and ``--control`` sets how
+many of its lines are control lines, which lets a later draw lean to data logic
+when the table as a whole leans to control.
 The table is committed before its new rows are run, and later draws only add
 rows. A row leaves the table only when it does not build or its line is gone,
 and a row whose line has moved is found again by its text. A survivor gets a
@@ -1012,21 +1037,44 @@ equivalent (``dv/mutants/eqy/README.rst``). At most two rows may be waived over
 the whole table, each with its reason in the row.
 
 ``make mutants`` runs every row and then every eqy job. Chosen rows can be run
-on their own, for example ``python3 dv/mutants/mutants.py run M40 M43`` with
+on their own, for example ``python3 dv/mutants/mutants.py run M21 M43`` with
 ``SIM_RUN`` set as in the Makefile.
 
 =========== ======== ====================================== ========= ====================
 Rows        Killed   Proved equivalent                      Waived    Make target
 =========== ======== ====================================== ========= ====================
-44          39       4 (M06, M08, M28 and M43)              1 (M30)   ``make mutants``
+47          39       7 (M06, M08, M28, M43, M49, M50,       1 (M30)   ``make mutants``
+                     M51)
 =========== ======== ====================================== ========= ====================
 
-The latest draw added M40 to M47 for the RTL of iterative detection: three
+An earlier draw added M40 to M47 for the RTL of iterative detection: three
 rows in the a-priori path, one in the input buffer with its drain allowance
 and window, one each in the LLR unit and the rotation, and two in the engine.
 M40 survived at first. It sets the a-priori intake's started flag in reset,
 and the unit test did not check that flag while reset was asserted. The test
 ``input_apri`` now requires every job event, record and health event of the
 path to stay low in reset, which the mutant breaks. M43 resets a flag of the
-channel intake that is written on entry to its only reading state, and its eqy
-job proves it equivalent.
+intakes' sequence module that is written on entry to its only reading state,
+and its eqy job proves it equivalent in the channel intake. M40 and M42 left
+the table when the a-priori intake's framing moved into the sequence module,
+and a draw for ``input_apri`` added M51 and M52 in their place. M52 is killed,
+and M51, which resets a flag that is read only in the cycle after an accept,
+is proved equivalent by its eqy job.
+
+The latest draw added M48 to M50 in the engine package
+(``rtl/dsd_engine_pkg.sv``), which holds the functions of the engine's datapath
+and decisions and now belongs to the engine's pool. It took one control line
+and two data lines, because the earlier draws leaned to control::
+
+    python3 dv/mutants/mutants.py draw --unit engine --file rtl/dsd_engine_pkg.sv \
+        --count 3 --control 1 --seed 1
+
+With the two rows of the a-priori intake the table now holds 31 control rows
+and 16 data rows. M48 keeps the nearest
+point's I bit where a prior is non-zero when the a-priori point is formed, and
+the engine test fails on the labels of iterative REs. M49 clamps the metric sum
+at ``METRIC_MAX`` also when it equals ``METRIC_MAX``, and M50 widens an operand
+cast in the order term's square. Neither changes a result, and eqy jobs prove
+both functions equivalent (``dv/mutants/eqy/README.rst``). Every row kept its
+result when the unit tests started from the random initial state of ``make
+test``.

@@ -1465,6 +1465,12 @@ module tb_input_apri;
     jobs.push_back(new_job(seq + 16'd2, 1'b1));
     add_packet(seq - 16'd300, 3, 2, 0, 8, 1'b0);
     add_packet(seq + 16'd2, job_beats(jobs[$]), 2);
+
+    // A long packet without TLAST, whose extra beats the next job's start beat cuts
+    jobs.push_back(new_job(seq + 16'd3, 1'b1));
+    jobs.push_back(new_job(seq + 16'd4, 1'b1));
+    add_packet(seq + 16'd3, job_beats(jobs[3]) + 2, 3, 0, 8, 1'b0);
+    add_packet(seq + 16'd4, job_beats(jobs[4]), 3);
     play_phase("edges", 70);
 
     // Flush with the packet started and no TLAST: the drain ends at the next job's start

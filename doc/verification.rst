@@ -960,26 +960,85 @@ Missed points          Status
                        return. On a copy of the engine with the items written as
                        assignments, the engine unit test reached all nine. Item 853 is
                        excluded.
-``if (c) return`` arms Taken arms of ``if (c) return`` in functions of the dispatcher, the
-                       node entry and metric, the QR unit, the rotation and both stages of
-                       the engine. Verilator 5.052 counts no arm that ends in ``return``,
-                       and by the entry count less the ``else`` count each was taken in
-                       the run.
-a-priori intake        ``dsd_input_apri.sv`` (4 line and 7 branch points), not examined
+``if (c) return`` arms Taken arms of ``if (c) return`` in the functions of the table below.
+                       Verilator 5.052 counts no arm that ends in ``return``, and by the
+                       entry count less the ``else`` count each was taken in the run.
 ====================== ===================================================================
 
-Three points are reached only by directed cases of the unit tests: the read
-of RING_TAIL (register file test), a filter row whose shift passes 63, from a
-zero channel under noise of 2^31 and more at QPSK (QR unit test), and a counter
-level whose paths all end above a level with b = 0 (engine test, the directed
-event ``EV_SKIP_BELOW`` found by the model's trace). The points that cannot be
-reached are excluded in ``dv/coverage/exclusions.txt``, each with its reason:
-``default`` items of state encodings, guards of the QR update that its fixed
-sizes keep constant, a ``round_shift()`` test that its one constant amount
-rules out, a mantissa clamp that the value widths rule out, an ``rbar_of()``
-item for a next level of 3, which ``level_below()`` never gives, and the input
-buffer's unreachable arms. Exclusions name a line, so they are checked against
-the line's text whenever the RTL moves.
+The arms that return, by function:
+
+=============================== ============================== =======================
+File                            Function                       Lines
+=============================== ============================== =======================
+``dsd_dispatch.sv``             ``rerun_limit()``              190
+``dsd_node_entry.sv``           ``shift_of()``                 63
+``dsd_node_metric.sv``          ``clamp_centre()``             173, 176
+``dsd_qr_dot2.sv``              ``wide_part()``,               46, 51
+                                ``narrow_part()``
+``dsd_qr_pkg.sv``               ``shift_signed()``,            130, 148, 149
+                                ``saturate()``
+``dsd_qr_solve.sv``             ``coef_part()``,               197, 203
+                                ``operand_part()``
+``dsd_rotate.sv``               ``saturate()``,                232, 236, 262
+                                ``window_size()``
+``dsd_s1_engine.sv``            ``pick_row()``                 87
+``dsd_s2_engine.sv``            ``delta_sat()``                282, 285
+``dsd_s2_engine.sv``            ``delta_next()``               305, 308, 311, 314, 323, 326
+``dsd_s2_engine.sv``            ``pick_flip()``                349
+=============================== ============================== =======================
+
+Note that these functions sit in combinational logic, so their counts also
+hold evaluations on records whose result is not used. A count above zero shows
+that the arm ran, not that a checked result depended on it. For the clamps of
+``delta_next()`` at ±(2^17 - 1) (lines 323 and 326) the engine test also
+requires iterative results with a Δ at each clip (``iter_delta_clip_high`` and
+``iter_delta_clip_low``), taken from the model's results.
+
+Some points are reached only by directed cases of the unit tests:
+
+===================================== ==================================================
+Point                                 Directed case
+===================================== ==================================================
+read of RING_TAIL                     register file test
+filter row whose shift passes 63      QR unit test, a zero channel under noise of 2^31
+                                      and more at QPSK
+counter level whose paths all end     engine test, event ``EV_SKIP_BELOW`` found by the
+above a level with b = 0              model's trace
+stage-2 branch threshold saturated at engine test, events ``EV_THR_SATURATED``
+2^24 - 1 (``dsd_s2_engine.sv`` 405    (d + L_max alone passes it) and
+and 407)                              ``EV_REACH_SATURATED`` (only the reach of the
+                                      priors takes it past), on four far-off levels
+                                      with large weights
+a-priori intake: one-beat packets,    ``input_apri``, the phases after the last random
+a stale packet and a drain cut by a   mix (``edges``, ``drain cut by a start beat``,
+start beat, extra beats cut by a      ``start beat at a full FIFO``)
+start beat, and a job's own start
+beat held while the FIFO is full
+===================================== ==================================================
+
+The engine events are found by the model, which draws tasks until its trace
+shows the event, and the task's result is checked against the model as usual.
+For ``EV_REACH_SATURATED`` the event test recomputes the reach from the best
+path's labels and the priors, and asks for d + L_max below 2^24 - 1 and no
+cap hit in stage 2, so that every kept counter path was started. The a-priori
+case at a full FIFO stops the rotation under a job of exactly 515 beats
+(7 symbols of 7 PRBs at n = 14), which fills the FIFO and the unpacker's
+window, and it fails when the next job's start beat is not held with 512 beats
+in the FIFO. These cases run after the figures of their tests, so that those
+figures stay as they were.
+
+The points that cannot be reached are excluded in
+``dv/coverage/exclusions.txt``, each with its reason: ``default`` items of
+state encodings, guards of the QR update that its fixed sizes keep constant, a
+``round_shift()`` test that its one constant amount rules out, a mantissa
+clamp that the value widths rule out, an ``rbar_of()`` item for a next level of
+3, which ``level_below()`` never gives, the input buffer's unreachable arms,
+and the sequence module's final-beat test on a job's own start beat. No intake
+can see its final beat there. The channel and sample intakes count their
+packet position from 0 and the last beat of a PRB is number 12 or RE 11, and an
+a-priori packet of a job that is not rejected has at least 2 beats, because
+NS, SYM_COUNT and PRB_COUNT are at least 1. Exclusions name a line, so they
+are checked against the line's text whenever the RTL moves.
 
 We measured the run on a machine shared with other jobs (a load of 10 to 20
 on 8 cores), with ``JOBS=3``, so its times are long against CI, which has the

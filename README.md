@@ -297,14 +297,14 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   (`doc/verification.rst`, "Coverage").
 - Verilator 5.052 never counts an arm that ends in `return`, so points that
   the tests reach stay missed in the `make coverage` figures: 9 case items of
-  the engine's `rbar_of()` and taken arms of `if (c) return` in functions. The
-  run's own counts showed the older `if` arms taken, and a copy of the engine
-  with assignments for returns shows the case items reached
-  (`doc/verification.rst`, "Coverage"). The 33 missed branch points of the
-  last run also hold new ones in the engine's a-priori functions (for example
-  the saturation of a branch threshold at 2^24 - 1 in stage 2) and 11 points of
-  the a-priori intake (`dsd_input_apri.sv`), which have not been examined one
-  by one for a directed test or an exclusion.
+  the engine's `rbar_of()` and 24 taken arms of `if (c) return` in functions,
+  the a-priori functions of stage 2 among them. For every such arm the run's
+  entry count less its `else` count is above zero, and a copy of the engine
+  with assignments for returns shows the case items reached. These functions
+  are combinational, so a count also holds evaluations whose result is not
+  used, and it does not show that a checked result depended on the arm. Every
+  other point that the tests miss has an exclusion with its reason
+  (`doc/verification.rst`, "Coverage").
 - Two declared cover points are never hit and are not required: the block
   never holds RREADY or BREADY of its AXI4 master low outside reset, which is
   legal (`doc/verification.rst`, "Cover points not required"). The cover

@@ -306,7 +306,7 @@ void events_of(const dsd::Task& t, bool hit[kEventCount]) {
   hit[kThrSaturated] = tr.have_leaf && tr.counter_paths > 0 && tr.d_ml < dsd::kMetricMax &&
                        uint64_t(tr.d_ml) + uint64_t(t.lmax) > dsd::kMetricMax;
 
-  // The same through the reach alone: d + L_max stays below 2^24 - 1, and a counter level
+  // The same through the reach alone: d + L_max does not pass 2^24 - 1, and a counter level
   // has a path bit below it whose agreement s_b L_A takes the sum past it. Without a cap
   // hit in stage 2 every kept path of every level was started.
   if (tr.have_leaf && tr.priors && !out.result.s2_cap_hit && uint64_t(tr.d_ml) + uint64_t(t.lmax) <= dsd::kMetricMax) {

@@ -77,7 +77,9 @@ module tb_engine;
     EV_START_CAPPED,
     EV_START_RETRACE,
     EV_NU_BELOW_D,
-    EV_SKIP_BELOW
+    EV_SKIP_BELOW,
+    EV_THR_SATURATED,
+    EV_REACH_SATURATED
   } event_e;
 
   // A-priori values of an iterative task, aimed at the plain search's path where they
@@ -950,7 +952,7 @@ module tb_engine;
         stage1_only(t);
       end
       if (tb_engine_event(t, int'(kind)) != 0) begin
-        name = $sformatf("%s_%s", (kind == EV_SKIP_BELOW) ? "s2" : "s1", kind.name());
+        name = $sformatf("%s_%s", (kind >= EV_SKIP_BELOW) ? "s2" : "s1", kind.name());
         hits[name]++;
       end else begin
         $error("tb_engine: directed task %s misses its event", kind.name());
@@ -1011,17 +1013,25 @@ module tb_engine;
   function automatic void count_iterative_events(input result_t r, input task_t t);
     logic above;
     logic missing;
+    logic clip_high;
+    logic clip_low;
     above = 1'b0;
     missing = 1'b0;
+    clip_high = 1'b0;
+    clip_low = 1'b0;
     for (int l = 0; l < int'(r.ns); l++) begin
       hits[$sformatf("iter_mod%0d", int'(r.level_mod[l]))]++;
       for (int q = 0; q < int'(mod_bits(r.level_mod[l])); q++) begin
         above |= !r.missing[l][q] && ($signed(r.delta[l][q]) > $signed({2'b00, t.lmax}));
         missing |= r.missing[l][q];
+        clip_high |= !r.missing[l][q] && ($signed(r.delta[l][q]) == (1 <<< APRI_DELTA_W) - 1);
+        clip_low |= !r.missing[l][q] && ($signed(r.delta[l][q]) == 1 - (1 <<< APRI_DELTA_W));
       end
     end
     if (above) hits["iter_delta_above_lmax"]++;
     if (missing) hits["iter_missing"]++;
+    if (clip_high) hits["iter_delta_clip_high"]++;
+    if (clip_low) hits["iter_delta_clip_low"]++;
     if (r.s1_cap_hit) hits["iter_s1_cap_hit"]++;
     if (r.s2_cap_hit) hits["iter_s2_cap_hit"]++;
     if (r.counter_beat_ml) hits["iter_counter_beat_ml"]++;
@@ -1727,6 +1737,15 @@ module tb_engine;
              iterative_re, iterative_slots, iterative_visits, wait_total, wait_worst);
     $display("tb_engine: open stage-2 cases checked for full paths: %0d", open_checked);
 
+    // Branch thresholds that saturate. These run after the figures above so that they
+    // leave them as they were.
+    for (int n = 0; n < 4; n++) begin
+      send_event(EV_THR_SATURATED, 4);
+      send_event(EV_REACH_SATURATED, 4);
+      drain(20000);
+    end
+    $display("tb_engine: saturated branch thresholds done, %0d checked", checked_count);
+
     foreach (hits[name]) begin
       $display("tb_engine: event %s reached %0d times", name, hits[name]);
     end
@@ -1832,6 +1851,8 @@ module tb_engine;
           "iter_mod2",
           "iter_mod3",
           "iter_delta_above_lmax",
+          "iter_delta_clip_high",
+          "iter_delta_clip_low",
           "iter_missing",
           "iter_s1_cap_hit",
           "iter_s2_cap_hit",
@@ -1842,7 +1863,9 @@ module tb_engine;
           "iterative_RUN_KIND_DECIDED",
           "iterative_RUN_KIND_RERUN",
           "iterative_RUN_KIND_RESUME",
-          "s2_EV_SKIP_BELOW"
+          "s2_EV_SKIP_BELOW",
+          "s2_EV_THR_SATURATED",
+          "s2_EV_REACH_SATURATED"
       };
       foreach (needed[n]) begin
         if (!hits.exists(needed[n])) begin

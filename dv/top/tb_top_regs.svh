@@ -294,6 +294,9 @@ task automatic meet_enable_abort_end(int offset, ref int hits);
            ));
     end
   end
+  // The model hears of the end only after the ENABLE write of the meeting. No
+  // job is left in the ring and the sources are held, so no input comes between.
+  fuzz_steps::fuzz_abort_end();
   u_chan.hold = 0;
   u_rx.hold   = 0;
   meet_irq_reset(32'h0);
@@ -355,6 +358,8 @@ task automatic meet_abort_last_status(int offset, ref int hits);
            ));
     end
   end
+  // an ignored abort ends in the model as well
+  fuzz_steps::fuzz_abort_end();
   meet_irq_reset(32'h0);
   reg_write(REG_CTRL, 32'h1);
   meet_idle("ABORT meeting the last status write");
@@ -392,6 +397,7 @@ task automatic meet_abort_twice(ref int hits);
   wait_cycles(300);
   reg_read(REG_IRQ_STATUS, status);
   if (status[IRQ_ABORT_DONE]) fail("a second ABORT_DONE after an abort written twice");
+  fuzz_steps::fuzz_abort_end();
   u_chan.hold = 0;
   u_rx.hold   = 0;
   reg_write(REG_CTRL, 32'h1);
@@ -461,6 +467,7 @@ task automatic meet_abort_status_ack(int offset, ref int hits);
   if (meet_b_cycles.size() > 0 && meet_b_cycles[0] == write_cycle) hits++;
   wait_cycles(100);
   reg_expect(REG_CTRL, 32'h3, 32'h0, "CTRL after an abort meeting a status acknowledge");
+  fuzz_steps::fuzz_abort_end();
   reg_write(REG_IRQ_STATUS, 32'hF);
   reg_write(REG_CTRL, 32'h1);
   meet_idle("ABORT meeting a status acknowledge", 20_000);

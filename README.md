@@ -1,8 +1,8 @@
 # Doune-SD
 
 Doune-SD is a soft-output MIMO detector for a 5G NR user-equipment modem. It
-detects up to four layers from four receive antennas, in QPSK, 16-QAM, 64-QAM
-or 256-QAM, with the two-stage modified repeated tree search of the thesis
+detects up to four layers from four or eight receive antennas, in QPSK,
+16-QAM, 64-QAM or 256-QAM, with the two-stage modified repeated tree search of the thesis
 "Low-Complexity Soft-Output Sphere Decoding with Modified Repeated Tree Search
 Strategy" (chapters 3 and 4), and delivers 8-bit max-log LLRs in RE order. Up
 to two co-scheduled interfering layers of unknown modulation are classified by
@@ -56,7 +56,8 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
   ill-conditioning test, saturation flags, and a per-level factor for the
   search's child order. Its error against floating point is bounded in
   `doc/qr.rst` ("Precision").
-- Rotation of four REs per group, tag allocation in RE order, RE store and
+- Rotation of four REs per group over the job's four or eight antennas at
+  one RE every two cycles, tag allocation in RE order, RE store and
   dispatcher with an erasure bypass.
 - 16 engines, each with four contexts on one node pipeline and one visit per
   cycle. Stage 1 is a Schnorr-Euchner search up to 256-QAM with the cap T1. A
@@ -214,7 +215,11 @@ hold.
 | the same REs at T1 = 40, b = [2 2 2 2] (cap 60, not the default setting) | at most 1.25 times | 1.0169 times (9.905e-3) | `make test` (`target_ber_t40`) |
 | classifier decisions (N = 16, VBIAS = 6, NS = NI = 2, desired 16-QAM, interferers QPSK or 16-QAM, 16 to 19 dB, 1,096 groups) equal to the floating-point extended-alphabet ML vote | at least 99 % | 99.54 % (1,091 groups) | `make test` (`target_classifier`) |
 | one 273-PRB symbol in interference mode, NS = NI = 2, T1 = 20, b = [4 4 4 4] (3,276 REs, cap 32) | none promised | 13,546 cycles | `make test` (`target_intf_symbol`) |
-| fuzzed jobs checked against the model (seed 1; 2,116 drawn, 884 of them interference jobs, 754 of those checked; 566 iterative jobs, 455 of those checked; 218 abandoned by resets before they sent a beat; 380 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 22 status writes failing after a failed descriptor fetch; 59 runs of lost packets in a row, k = 1 to 9: 6, 3, 7, 4, 4, 1, 1, 2 and 31, every job with the code of the interface chapter's table, and 31 recoveries past the window; stale packets on the channel and sample streams at ages 1, 32,767, 32,768, 65,527 and others: 11, 19, 19, 19 and 65; a-priori packets 22 short, 22 long, 22 cut by a start bit, 32 lost, with a lost start bit or made stale, 53 stale copies ahead, 215 strays during plain jobs, 141 jobs with bytes of -128, 6 with APRI_SCALE = 0; 88 aborts, 5 of them ignored with the table empty; 101 time-outs declared by the model, 22 of them in or right after a batch with an abort) | 2,000, no hang, no unflagged corrupted LLR | 2,001 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
+| the full slot at eight receive antennas (8x4 channels, the same load and stall) | 160,000 cycles | 157,707 cycles | `make test` (`target_slot_nr8`) |
+| sign BER on 20,160 REs of 8x4 16-QAM at 12.64 dB, defaults, against exhaustive max-log ML (1.0144e-2) | at most 1.25 times | 1.0012 times (1.0156e-2) | `make test` (`target_ber_nr8`) |
+| classifier decisions at eight receive antennas, the settings of `target_classifier` | none promised | 100 % (1,096 of 1,096 groups) | `make test` (`target_classifier_nr8`) |
+| a 14-symbol, 273-PRB job at eight receive antennas (95,550 channel and 91,728 sample beats), every RE against the model | pass | 45,864 REs bit for bit, 183,766 cycles | `make test` (`nr8_long`) |
+| fuzzed jobs checked against the model (seed 1; 2,135 drawn, 860 of them at eight receive antennas with 76 NR mismatches, 22 invalid NR codes, 14 cuts and 2 stalls inside an RE; 639 iterative jobs, 474 of those checked; 60 runs of lost packets in a row, k = 1 to 9: 5, 5, 7, 2, 1, 6, 1, 2 and 31, every job with the code of the interface chapter's table, and 31 recoveries past the window; 28 status writes failing after a failed descriptor fetch; 378 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 85 aborts, 7 of them ignored with the table empty; 123 time-outs declared by the model, 34 of them in or right after a batch with an abort) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | iterative detection in the block, the same REs and priors as `make apri-measure`: I_E of the extrinsic bytes and sign BER of L_D at I_A 0.2, 0.5 and 0.8 (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 6.94e-4 | `make apri-ber` |
 | iterative detection on the model, BER test's REs with a-priori LLRs at I_A 0.2, 0.5 and 0.8: extrinsic information I_E and sign BER of L_D (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 7.0e-4 | `make apri-measure` |
 | QR unit interval and latency, at NR = 4 and NR = 8 | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
@@ -232,7 +237,7 @@ hold.
 | dispatcher alone: cells, setup slack, hold slack | met | 16,927 cells, +143.8 ps, +23.0 ps | `make synth-unit UNIT=dsd_dispatch` |
 | LLR unit alone: cells, setup slack, hold slack | met | 29,966 cells, +195.3 ps, +22.2 ps | `make synth-unit UNIT=dsd_llr` |
 | health counters alone: cells, setup slack, hold slack | met | 7,794 cells, +163.0 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
-| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,260,224 cells, −352.8 ps (missed, inside an engine; −49.9 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair | `make synth` |
+| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,365,128 cells, −314.8 ps (missed, inside an engine; −6.0 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair (SYNTH_THREADS=2) | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (62 s) | `make gls` |
 | unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout), the QR frames' rows from before eight antennas | `make pnr`, `make pnr-report` |
 
@@ -259,8 +264,9 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   10 fakeregfile_128x64 tiles instead of 6. The one-port fakeram macros would
   take fewer, but the FIFO writes and reads in the same cycle.
 - Setup timing of the whole design is not closed before layout. `make synth`
-  (16 engines, SYNTH_THREADS=3) gives −352.8 ps (total −24.9 ns) at the slow
-  corner, from the side record of stage 1 into stage 2 inside one engine. One
+  (16 engines, eight-antenna input, SYNTH_THREADS=2) gives −314.8 ps (total
+  −18.6 ns) at the slow corner, from the side record of stage 1 into the node
+  ring inside one engine, and −352.8 ps on the run before it. One
   engine alone (`make synth-engine`) gave −35.5 ps before the a-priori rules
   and +37.4 ps with them, and gives −84.0 ps with the guesses that replaced the
   wait pass. Its worst paths lie in logic that the guesses left as it was, the
@@ -279,12 +285,11 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   190 ps between runs. The engine laid out whole meets setup by +388.6 ps at
   the slow corner, so the figure before layout is pessimistic, but the whole
   design has not been laid out. Outside the engines the worst path is the
-  rotation's first multiply stage (−49.9 ps, from a filter register with a
-  fan-out of 34 that synthesis leaves unbuffered). That figure is from the
-  rotation with lanes for four antennas. With lanes for eight antennas the
-  rotation alone meets by +88.9 ps (`make synth-unit UNIT=dsd_rotate`), its
-  worst path again a filter register of that stage, now with a fan-out of 36,
-  and after layout by +493.2 ps. `make synth` has not been run with it.
+  rotation's first multiply stage (−6.0 ps in `make synth`, −49.9 ps on the
+  run before with lanes for four antennas), from a filter register that
+  synthesis leaves unbuffered, now with a fan-out of 36. The rotation alone
+  meets by +88.9 ps (`make synth-unit UNIT=dsd_rotate`) and after layout by
+  +493.2 ps.
   The LLR unit's extrinsic stage, which ended the 20 worst paths outside the
   engines at −142.7 ps in the run before, now forms L_E with one carry chain
   and no longer shows among them.

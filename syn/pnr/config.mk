@@ -70,7 +70,7 @@ export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN ?= 10
 
 # Units whose hold repair reaches the flow's buffer limit after the tree
-pnr_hold_bound = dsd_qr_gram dsd_qr_solve dsd_qr_update
+pnr_hold_bound = dsd_qr_scale dsd_qr_gram dsd_qr_solve dsd_qr_update
 ifneq ($(filter $(DESIGN_NAME),$(pnr_hold_bound)),)
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
 endif

@@ -148,7 +148,7 @@ apri-ber:
 
 # Survivors without a waiver must be proved equivalent by their eqy job. A job
 # that does not finish in time would be listed here as a known issue.
-MUTANT_KNOWN_ISSUES =
+MUTANT_KNOWN_ISSUES = M28
 mutants:
 	SIM_RUN="$(SIM_RUN)" MUTANT_KNOWN_ISSUES="$(MUTANT_KNOWN_ISSUES)" \
 	  python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)

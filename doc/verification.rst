@@ -1027,7 +1027,9 @@ Rows        Killed   Proved equivalent                      Waived    Make targe
 
 These figures are from the last whole run. M30 has since left the table,
 because the QR filter row now picks its operands a cycle ahead and the line is
-gone. M29 moved with its line into ``dsd_qr_gram_lane``.
+gone. M29 moved with its line into ``dsd_qr_gram_lane`` and is still killed.
+M28 still survives, but its eqy job gives no verdict on the scale frame for
+eight antennas, so it is listed in ``MUTANT_KNOWN_ISSUES``.
 
 The latest draw added M40 to M47 for the RTL of iterative detection: three
 rows in the a-priori path, one in the input buffer with its drain allowance

@@ -361,8 +361,10 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   bound is checked in simulation on every RE of the engine's unit test and by
   its bound checker, extended runs, resumes and re-runs included, with the
   passes that prepare an extended level counted apart.
-- Mutant M30 is waived on reasoning and not proved. M28 is proved
-  equivalent with the products and shifts cut out of both designs.
+- Mutant M28 survives its unit test and its eqy job no longer gives a
+  verdict: the QR scale frame for eight antennas makes the job's state
+  partition too large (`dv/mutants/eqy/README.rst`). It is listed in
+  MUTANT_KNOWN_ISSUES. M30 has left the mutant table with its line.
 - `make mutants` runs each unit test without the random initial state that
   `make test` gives it, so the mutants are judged on the test's fixed start.
 - The fuzz test checks a job cut by a reset only on the beats that left

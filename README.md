@@ -373,10 +373,13 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   bound is checked in simulation on every RE of the engine's unit test and by
   its bound checker, extended runs, resumes and re-runs included, with the
   passes that prepare an extended level counted apart.
-- Mutant M30 is waived on reasoning and not proved. M28 is proved
-  equivalent with the products and shifts cut out of both designs, and M50
-  with its product cut out.
-- The mutant table leans to control logic. 32 of its 47 rows are on lines
+- Mutant M28 survives its unit test and its eqy job no longer gives a
+  verdict: the QR scale frame for eight antennas makes the job's state
+  partition too large (`dv/mutants/eqy/README.rst`). It is listed in
+  MUTANT_KNOWN_ISSUES. By reasoning it is equivalent, because on a tie the
+  smallest exponent is rewritten with the value it already holds, but that is
+  not proved. M30 has left the mutant table with its line.
+- The mutant table leans to control logic. 35 of its 50 rows are on lines
   that the draw counts as control, where the requirements ("Verification and
   sign-off") ask for half, because earlier draws of one or two lines took the
   control half first.

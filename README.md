@@ -163,37 +163,39 @@ dsd_rotate"`.
 |---|---|---|---|
 | `dsd_regs` | 4,425 | +972.7 / +51.9 | +1024.6 / +33.1 |
 | `dsd_job_proc` | 5,634 | +814.7 / +30.7 | +949.1 / +29.4 |
-| `dsd_input_buf` | 36,960 | +419.5 / +52.8 | +768.7 / +12.0 |
+| `dsd_input_buf` | 44,239 | +444.4 / +57.5 | +789.1 / +15.0 |
 | `dsd_dispatch` | 26,896 | +505.2 / +26.8 | +800.7 / +20.2 |
 | `dsd_llr` | 55,410 | +432.0 / +40.8 | +759.8 / +20.6 |
 | `dsd_classifier` | 12,454 | +873.6 / +53.6 | +1516.1 / +13.6 |
 | `dsd_rob` | 20,836 | +913.3 / +25.1 | +997.5 / +23.9 |
 | `dsd_packer` | 6,314 | +1332.4 / +38.5 | +1700.8 / +25.7 |
 | `dsd_health` | 10,380 | +722.0 / +56.2 | +900.0 / +35.6 |
-| `dsd_qr_scale` | 40,311 | +1037.8 / +38.8 | +1707.2 / +23.0 |
-| `dsd_qr_gram` | 62,862 | +547.6 / +39.9 | +1303.2 / +27.6 |
-| `dsd_qr_solve`, level 0 | 32,965 | +903.2 / +27.3 | +1772.0 / +25.5 |
-| `dsd_qr_solve`, level 1 | 41,543 | +883.0 / +36.2 | +1757.4 / +24.1 |
-| `dsd_qr_solve`, level 2 | 43,362 | +734.0 / +27.7 | +1674.7 / +24.9 |
-| `dsd_qr_solve`, level 3 | 42,513 | +752.1 / +40.2 | +1618.1 / +25.0 |
-| `dsd_qr_update`, level 0 | 62,696 | +159.6 / +43.7 | +1110.4 / +26.6 |
-| `dsd_qr_update`, level 1 | 55,463 | +290.1 / +45.7 | +1188.8 / +24.3 |
-| `dsd_qr_update`, level 2 | 52,686 | +377.1 / +47.6 | +1261.0 / +23.2 |
-| `dsd_qr_update`, level 3 | 44,693 | +447.5 / +36.1 | +1323.8 / +20.5 |
+| `dsd_qr_scale` | 78,172 | +1055.9 / +52.0 | +1651.8 / +22.2 |
+| `dsd_qr_gram` | 55,842 | +545.4 / +27.1 | +1326.0 / +24.5 |
+| `dsd_qr_gram_sum` | 35,339 | +724.2 / +40.5 | +1670.2 / +23.4 |
+| `dsd_qr_filter` | 13,384 | +1080.2 / +50.6 | +1605.0 / +32.9 |
+| `dsd_qr_solve`, level 0 | 48,982 | +950.9 / +45.7 | +1723.6 / +24.8 |
+| `dsd_qr_solve`, level 1 | 60,396 | +719.2 / +51.5 | +1636.7 / +24.4 |
+| `dsd_qr_solve`, level 2 | 60,861 | +732.4 / +45.9 | +1639.7 / +25.8 |
+| `dsd_qr_solve`, level 3 | 65,559 | +625.1 / +53.3 | +1550.4 / +24.8 |
+| `dsd_qr_update`, level 0 | 66,785 | +285.7 / +48.4 | +1189.7 / +22.9 |
+| `dsd_qr_update`, level 1 | 58,584 | +286.8 / +47.0 | +1180.1 / +24.1 |
+| `dsd_qr_update`, level 2 | 54,952 | +441.5 / +38.7 | +1270.3 / +23.0 |
+| `dsd_qr_update`, level 3 | 31,146 | +536.7 / +29.6 | +1315.9 / +25.2 |
 | `dsd_rotate` (whole) | 110,841 | +493.2 / +44.7 | +890.0 / +13.6 |
 | `dsd_engine` (whole) | 143,328 | +388.6 / +32.3 | +764.6 / +9.3 |
 
 Every layout routes every net with no router DRC violation, and the
 equivalence checker proves each routed netlist equal to its RTL (`make
-pnr-report`). The rows of `dsd_job_proc`, `dsd_health` and `dsd_rotate` are
-from layouts of the design with eight receive antennas, and those of
-`dsd_regs`, `dsd_input_buf`, `dsd_dispatch` and `dsd_llr` from the design with
-iterative detection, all run with SYNTH_THREADS=3 and PNR_CORES=3. The
-classifier, the reorder buffer, the packer, the QR frames and the engine were
-not laid out again, so their rows are from earlier layouts.
-The QR rows describe the frames for four receive antennas. The frames and
-parts for eight antennas have not been laid out. Synthesized alone
-(`make synth-unit UNIT=<part>`), they have 12,106 to 32,052 cells.
+pnr-report`). The rows of `dsd_job_proc`, `dsd_health`, `dsd_rotate`,
+`dsd_input_buf` and the QR frames and parts are from layouts of the design with
+eight receive antennas (the QR parts with SYNTH_THREADS=2 and PNR_CORES=2, the
+scale frame and the others with 3), and those of `dsd_regs`, `dsd_dispatch`
+and `dsd_llr` from the design with iterative detection. The classifier, the
+reorder buffer, the packer and the engine were not laid out again, so their
+rows are from earlier layouts. The QR scale frame's hold repair needs more
+buffers than the flow allows, as the other frames' did, so it takes the same
+post-clock-tree repair (`syn/pnr/hold.tcl`).
 The register file's and the LLR unit's ports need more edge than their cells'
 area gives, so their dies are drawn at 30 % and 18 % utilisation. The proofs
 hold every x of a reference strictly, and no reference has one. Cell counts include the hold buffers, which are many because
@@ -239,7 +241,7 @@ hold.
 | health counters alone: cells, setup slack, hold slack | met | 7,794 cells, +163.0 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,365,128 cells, −314.8 ps (missed, inside an engine; −6.0 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair (SYNTH_THREADS=2) | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (62 s) | `make gls` |
-| unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout), the QR frames' rows from before eight antennas | `make pnr`, `make pnr-report` |
+| unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 23 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
 
 The syntheses of single units from the register file to the health counters,
 and `make synth`, ran with SYNTH_THREADS=3.

@@ -52,14 +52,21 @@ the job's status has been written. Units look parameters up by the slot that
 travels with every record, so two jobs can be in flight with different
 parameters.
 
+The decode takes NR from word 1 bits 11:10. Codes 2 and 3 fail the field
+check, and ``nr8`` is set for codes 1, 2 and 3, because the input buffer drains
+a rejected job with an invalid code at the lengths of NR = 8. The input buffer
+takes the job's shape from ``jp_cfg[slot].nr8`` and hands it on in every group
+and RE record (``nr8``). The units after the rotation never see it.
+
 ``jp_inbuf_valid`` with ``jp_inbuf_slot`` offers the next job to the input
 buffer, which accepts it (``inbuf_jp_ready``) only after the previous job's
 input has ended. ``inbuf_jp_done`` reports the end of a job's input with the
-code from its packets (OK, LENGTH_ERROR, FRAMING_ERROR or INPUT_TIMEOUT). For a
-rejected job it comes after both packets have been drained, and no record of
-that job leaves the input buffer. ``pack_jp_done`` reports that a job's packet
-has closed, with its RE counts. A job that is not rejected completes when both
-have arrived. Status writes, RING_HEAD and interrupts follow ring order.
+code from its packets (OK, LENGTH_ERROR, FRAMING_ERROR, INPUT_TIMEOUT or
+NR_MISMATCH). For a rejected job it comes after both packets have been drained,
+and no record of that job leaves the input buffer. ``pack_jp_done`` reports
+that a job's packet has closed, with its RE counts. A job that is not rejected
+completes when both have arrived. Status writes, RING_HEAD and interrupts
+follow ring order.
 
 After a failed status write the job processor lets go of the input (interface
 chapter, "Errors"). ``jp_inbuf_discard`` is high while the halted table is
@@ -156,6 +163,57 @@ the job's own start beat (d = 0) clears it. For example, a job of 480 samples
 that times out after 40 of them leaves 440, and the next job drops the 440
 late beats without counting them.
 
+At NR = 8 the intakes count beats at the job's own NR, which the input buffer
+takes from ``nr8`` of the job's configuration. The channel intake expects
+1 + 3·NR beats per PRB, and the group builder keeps up to seven rows in flops
+and sends the group with its last row, row 3 or row 7. Rows 4 to 7 of an NR = 4
+group are zero, and every group and sample carries the job's ``nr8``. The lead
+counter starts at 34 beats and gains eight per group of samples (nine at the
+end of a PRB), so the channel stream leads by one PRB. When the builder waits
+at the lead, the channel FIFO holds at most 26 words, so the 32 words of NR = 4
+still cover it.
+
+The sample intake keeps the first beat of an RE in a half register and writes
+the whole RE, antennas 0 to 3 from that register and 4 to 7 from the second
+beat, to the y FIFO. Only the second beat needs room in the FIFO, so with the
+FIFO full the intake still holds one whole RE (the half register and the
+holding register) and the block holds 257 REs at either NR. A cut between the
+two beats (TLAST on the first, a start bit on the second, a time-out, a flush
+or a reset) leaves the half register unread, and the RE count, which advances
+only on whole REs, gives the fillers. As an example, a job of 12 REs at NR = 8
+that takes 13 beats and then a start bit writes REs 0 to 5, discards beat 13,
+and fills REs 6 to 11, so groups 1 and 2 are erased.
+
+The NR check sits in ``dsd_input_seq`` beside the sequence check. The intake
+says whether the held beat carries an NR (always on the sample stream, only
+with the header bit on the channel stream) and whether it differs from the
+job's. A mismatch on the job's own start beat (d = 0) sends the intake straight
+to its done state, so the stream takes nothing after that beat, and raises
+``framed_q`` in the same edge as the stream's started flag. The job then ends
+as a FRAMING_ERROR job does: the other intakes stop two cycles later, groups
+leave only as fillers with ``ERASE_FRAMING``, and the code is NR_MISMATCH unless
+another error came first (or in the same cycle with a lower code). Because groups wait for both started flags
+and ``framed_q`` is set with them, no group of a mismatched job leaves with
+data. The drain allowance of such a job is counted at the lengths of NR = 8,
+so for a job at NR = 4 each stream's count grows by 12 beats per PRB and symbol
+at the mismatch. Lengths take 18 bits, one more than ``BEAT_COUNT_W``, because
+a rejected descriptor's raw counts (up to 15 × 511 × 25) can exceed the
+largest valid job.
+
+=================== =============== ============================ ================
+Array               Words × bits    Macros                       Before NR = 8
+=================== =============== ============================ ================
+y FIFO              256 × 258       10 × fakeregfile_128x64      256 × 129 on 6
+channel FIFO        32 × 128        flops (4,096 bits)           the same
+a-priori FIFO       512 × 128       8 × fakeregfile_128x64       the same
+=================== =============== ============================ ================
+
+The y FIFO entry is ``rx_t``: the slot, ``nr8`` and eight antennas. The
+fakeram macros would hold it in fewer tiles but have one port, and the FIFO
+writes and reads in the same cycle. ``make synth-unit UNIT=dsd_input_buf``
+gives 34,751 cells and 18 macros with +116.2 ps of setup slack at the slow
+corner and +7.0 ps of hold slack at the fast corner (ideal clock).
+
 The QR unit passes every group through in order, erased or not. The rotation
 takes one QR group and its four ``rx_t`` records, allocates four tags in RE
 order (the last RE of the job marked ``last`` in its reorder-buffer metadata)
@@ -165,12 +223,25 @@ group's erase bits are set or its own ȳ saturates.
 
 The rotation computes, for level k and antenna r,
 
-``ȳ_k = sat16((Σ_r F_kr · y_r + h) >> s_k)``, with ``h = 2^(s_k - 1)``, or 0
+``ȳ_k = sat16((Σ_{r<NR} F_kr · y_r + h) >> s_k)``, with ``h = 2^(s_k - 1)``, or 0
 when s_k is 0
 
-with exact complex products, an arithmetic shift, and saturation to the signed
+with exact complex products, an exact sum over the job's NR antennas (36 bits
+with the sign at NR = 8), an arithmetic shift, and saturation to the signed
 16-bit range. A saturated ȳ of a level in use erases the RE
 (``ERASE_NUMERIC``). F and s come from the QR unit.
+
+In hardware every level is summed over all eight antennas at either NR. An RE
+passes twice through an eight-stage pipeline, two levels per pass, so 64
+multipliers (two levels, eight antennas, four real products) give one RE every
+two cycles. The stages hold the operands, the real products, the complex terms,
+the sums of two and of four antennas, the whole sum with the rounding term, the
+rounding add with the shift, and the saturation, so no stage holds more than
+one 16x16 product or one add in series. At NR = 4 antennas 4 to 7 of the
+samples and of the filter are zero and add nothing. The group register holds
+the full 4 x 8 filter of an NR = 8 group. The rotation's checker asserts that
+every RE it takes is whole, that is, it has its group's NR and at NR = 4 its
+antennas 4 to 7 are zero.
 
 The dispatcher sends erased REs to the LLR unit as ``erasure_t`` and all others
 to an engine as ``task_t`` with the job's T1, b, cap and Lmax. Engines return a
@@ -1094,7 +1165,7 @@ Counters
 The health unit has three more counters, ITERATIVE_RES, APRI_DROPPED_PACKETS
 and APRI_CLAMPED_BYTES, in words 31 to 33 of a counter window of 64 words
 (``HEALTH_WORDS_ITERATIVE``). The register file decodes 0x100 to 0x1FF as that
-window, and words 34 to 63 read zero. The new counters saturate and clear like
+window, and words 35 to 63 read zero. The new counters saturate and clear like
 the others. Their events come in on three ports.
 
 ============================== ===================== ====== =============================================
@@ -1121,6 +1192,10 @@ count one cycle later, and the count reaches its counter three cycles after
 the beat's handshake, as the interface chapter requires. A first beat that the
 intake holds for the next job counts when that job takes it. Until the
 a-priori intake drives them, ``dsd_top`` ties both to 0.
+
+Word 34 holds NR_MISMATCH_JOBS. It takes the same job event as JOBS_BY_CODE
+(``jp_health_job_valid`` with ``jp_health_job_code``, from the acknowledged
+status write), counted when the code is 7, so it needs no port of its own.
 
 Throughput
 ~~~~~~~~~~

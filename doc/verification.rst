@@ -186,16 +186,17 @@ the later jobs' packets again, and job J + 1, which runs while the host
 reacts, may end as INPUT_TIMEOUT instead of FRAMING_ERROR. ``RESULT
 fuzz_lost`` counts the runs by k and the recoveries.
 
-``make fuzz`` (seed 1) drew 2,116 jobs, 566 of them iterative, and checked
-2,001, 455 of them iterative, with no hang and no unflagged corrupted LLR. It
-drew 59 runs of lost packets in a row (k = 1 to 9: 6, 3, 7, 4, 4, 1, 1, 2 and
+``make fuzz`` (seed 1) drew 2,135 jobs, 639 of them iterative, and checked
+2,000, 474 of them iterative, with no hang and no unflagged corrupted LLR. It
+drew 60 runs of lost packets in a row (k = 1 to 9: 5, 5, 7, 2, 1, 6, 1, 2 and
 31), every job of them ending with the code of the table, and the host
-recovered past the window 31 times. 22 status writes failed after a failed
-descriptor fetch, 380 jobs were sent again after a failed status write and none
-of them ended as FRAMING_ERROR. Of 88 aborts, 5 were ignored with the table
-empty. The model declared 101 time-outs, 22 of them in a batch with an abort
+recovered past the window 31 times. 28 status writes failed after a failed
+descriptor fetch, 378 jobs were sent again after a failed status write and none
+of them ended as FRAMING_ERROR. Of 85 aborts, 7 were ignored with the table
+empty. The model declared 123 time-outs, 34 of them in a batch with an abort
 or in the batch right after it, and the block matched the model on every job
-checked there.
+checked there. These figures are from the run with jobs at eight receive
+antennas among them (see "Eight receive antennas").
 
 Some combinations are not drawn, because the testbench could not predict them
 from the stimulus alone. The failed job and the jobs behind it take no fault
@@ -232,6 +233,9 @@ stalling 10 %, within 160,000 cycles                        ``slot_cap`` (driven
 20,000 REs of 4x4 16-QAM at the SNR where exhaustive        ``ber`` on ``build/cases/ber``; the
 max-log ML gives 10⁻² uncoded BER: sign BER at most 1.25    same test on ``build/cases/ber_t40``
 times that                                                  at T1 = 40, b = [2 2 2 2]
+The same slot at NR = 8 (8x4 channels)                      ``slot`` on ``build/cases/slot_nr8``
+The same BER criterion on 8x4 16-QAM at the SNR where       ``ber`` on ``build/cases/ber_nr8``
+exhaustive max-log ML gives 10⁻² with 8x4 channels
 With N = 16 and VBIAS = 6, the classifier's decisions equal ``classifier``
 the floating-point rule on at least 99 % of groups
 Over 2,000 fuzzed jobs, no hangs and no unflagged corrupted ``fuzz`` (``make fuzz``, outside CI)
@@ -293,6 +297,10 @@ Point                       Observed (checker: expression)                      
                             four candidates
 ``zero_column``             QR: a group without input erasure taken with a        ``zero_column``,
                             column below NT all zero                              ``intf_zero_tiny``
+``zero_column_nr8``         QR: such a group at NR = 8, the column zero on all    ``qr``
+                            eight rows
+``nr_change``               QR: a group taken with another NR than the group      ``qr``
+                            taken before it
 ``qam256_beside_qpsk``      dispatcher: a decided, resumed or re-run task with a  ``intf_256_qpsk``
                             desired 256-QAM level and an interferer level decided
                             QPSK
@@ -347,6 +355,7 @@ Point                       Observed (checker: expression)                      
 ``status_aborted``          job processor: a status beat with ABORTED             ``abort_mid``,
                                                                                   ``abort_full``,
                                                                                   ``apri_abort``
+``status_nr_mismatch``      job processor: a status beat with NR_MISMATCH         ``job_proc`` (unit test)
 ``stall_axil_aw``,          top: AWVALID and WVALID of the register port held     ``reset_traffic``
 ``stall_axil_w``            while its READY is low (a write in the first cycle
                             after reset)
@@ -561,6 +570,24 @@ drain allowance cleared by a d = 0 start    ``input_buf``
 and by reset, saturated at 2^20 - 1
 READY low on both streams for longer than   ``input_buf``
 INPUT_TIMEOUT
+every phase above again at NR = 8, with     ``input_buf``
+1 + 3·NR channel beats per PRB, NR/4
+sample beats per RE and the lead of NR = 8
+jobs of both NR mixed, clean and with       ``input_buf``
+every error kind
+start beat for the other NR on the channel  ``input_buf``
+stream, the sample stream and both, in both
+directions, with short packets and
+rejected jobs beside it, the chapter's
+example with its drain allowances, and a
+held next-job beat at the other NR
+sample packet cut between an RE's two       ``input_buf``
+beats by TLAST, a start bit, a time-out, an
+abort and a reset
+14-symbol, 273-PRB job at NR = 8 whole and  ``input_buf``
+cut by a time-out (allowance 90,727), and a
+rejected 2 x 273 job at NR = 8 cut after
+1,000 sample beats (allowance 12,104)
 abort with every reorder entry in use       ``abort_full``, ``rob``
 abort closing with an empty beat            ``abort_closed``, ``packer``
 bus error on fetch and on status write      ``bus_error``, ``job_proc``
@@ -851,6 +878,142 @@ Point                       Observed (checker: expression)                 Test
                             a-priori stream
 =========================== ============================================== ==========================
 
+Eight receive antennas
+----------------------
+
+The top-level testbench builds a job at NR = 4 or NR = 8 from the same
+generator. ``tb_job`` holds the antenna count of its data (``nr``), draws an
+NR x NT Rayleigh channel and NR noise samples per RE, and builds the channel
+packet at 1 + 3·NR beats per PRB and the sample packet at NR/4 beats per RE,
+with the sender's NR bit on every header and on the first sample beat. The
+descriptor's NR code and each stream's sender NR follow the data unless a test
+sets them apart, which is how the mismatch cases and the invalid codes are
+made. A stream sent at another NR than the data repeats or leaves out antenna
+rows, because those REs are erased anyway. At NR = 4 the draws are made in the
+same order as before, so every NR = 4 test keeps its stimulus. The scoreboard
+hands the model's QR unit and rotation records with ``nr8`` set and rows 4 to 7
+filled.
+
+The tests below are in ``dv/top/tb_top_nr8.svh``. Each one runs with random
+backpressure on the three input streams, the memory port and the sink, and
+checks every job against the model, byte for byte and status by status, and
+the job after every disturbance exactly.
+
+===================== ================================================================== ===========
+Test                  Case                                                               Review row
+===================== ================================================================== ===========
+``nr8_plain``         random plain jobs of one to four layers, and every modulation
+                      on all four layers
+``nr8_ring_mix``      NR = 4 and NR = 8 jobs in one ring, which must spend cycles
+                      with two jobs of different NR in the table; then the channel
+                      lead at each NR with the samples held at a job boundary of
+                      each kind (the lead of job A, A's whole packet with at most B's
+                      start beat, then B's own lead once A's last RE is in)
+``nr8_mismatch``      the sender's NR against the descriptor's on the channel            R8-1
+                      stream alone, the sample stream alone and both, in both
+                      directions, with whole packets at the other NR, and two more
+                      with only the start beat's bit wrong. Every RE is erased with
+                      NR_MISMATCH, each next job is OK, and NR_MISMATCH_JOBS counts
+                      the eight
+``nr8_cut_start``     12 REs at NR = 8, 13 beats, then the next job's start beat:        R8-2
+                      REs 6 to 11 missing, LENGTH_ERROR, the next two jobs exact
+``nr8_cut_tlast``     the same with TLAST on the 13th beat                               R8-2
+``nr8_cut_timeout``   INPUT_TIMEOUT 500 and a pause of 850 cycles before the 14th        R8-2
+                      beat, the late rest within the drain allowance
+``nr8_cut_abort``     CTRL.ABORT with 13 beats taken, once the first group has left,     R8-2
+                      which is checked against the model; the next job exact
+``nr8_cut_reset``     reset with 13 beats taken, the next job exact                      R8-2
+``nr8_apri``          iterative jobs of NT 1 to 4 and one of 24 LLRs per RE, with        R8-3
+                      backpressure on all three inputs, then with the samples slow
+                      and the a-priori stream free; the job-level model fed from
+                      the ports as well
+``nr8_intf``          interference jobs at NR = 8, and a 256-QAM layer beside a
+                      QPSK interferer
+``nr8_zero_column``   an all-zero column over all eight rows, every RE erased
+``nr8_sat_upper``     the saturation flag on a PRB whose clipped samples lie on
+                      antennas 4 to 7 only, that PRB erased and the others exact
+``nr8_sigma0``        σ² = 0 on two PRBs of five
+``nr8_strong``        undeclared interference 10 dB above the signal with a tiny σ²,
+                      and declared interferers 10 dB above in interference mode
+``nr8_long``          one job of 14 symbols and 273 PRBs (91,728 sample and 95,550       R8-4
+                      channel beats), every RE exact (``LONG_TESTS``, in ``make
+                      test`` and outside coverage)
+``nr8_invalid_drain`` NR code 2 with packets sent at NR = 8 (2 x 273 PRBs, 13,104        R8-5
+                      sample beats), INPUT_TIMEOUT 4,096 and a pause of 6,000
+                      cycles after 1,000 beats of each packet; FIELD_ERROR and the
+                      next job OK
+===================== ================================================================== ===========
+
+``make test`` also runs three targets at NR = 8 on case folders of
+``dv/gen/dsd_cases.py`` (``slot_nr8``, ``ber_nr8`` and ``classifier_nr8``).
+``target_slot_nr8`` is the slot target with 8x4 channels, ``target_ber_nr8``
+the BER target on 20,160 REs of 8x4 16-QAM at the SNR where exhaustive max-log
+ML gives 10⁻², and ``target_classifier_nr8`` reports the classifier's agreement
+with the floating-point rule in the classifier target's setting without a
+limit, because the requirements give none at NR = 8. The operating point is in
+``dv/tests/cases/ber_snr_nr8.txt``, written by ``dv/gen/snr_search.py --nr 8``.
+``dv/gen/search_float.py --nr 8`` runs the floating-point search on the same
+REs.
+
+The fuzz test draws 40 % of its jobs at NR = 8, iterative and interference
+jobs among them, and fails below 30 %. A job whose faults are free is given an
+NR mismatch in 6 % of cases, on one stream or both and as whole packets or the
+bit alone, and a malformed descriptor can carry an NR code of 2 or 3. At
+NR = 8 every other cut of the sample packet by a start bit, a TLAST or a short
+packet falls between the two beats of an RE, and so does half of the stalls.
+A run of 1,000 jobs or more fails when one of these four kinds was never
+drawn. ``RESULT fuzz_nr8`` gives
+the jobs drawn and checked at NR = 8 and these counts. The NR draws changed the
+fuzz test's stimulus for every seed, and with the new draws no reset of
+``fuzz_quick`` on seed 1 fell inside an LLR packet. Every other reset drawn in
+a batch therefore waits until an LLR packet is open, or until four times its
+drawn time, so that a short run also checks a packet cut by a reset.
+
+The top-level checker declares these points from the ports. A cut is judged
+from the sender's NR bit on the start beat and the parity of the beats taken
+since.
+
+=========================== ============================================== ==========================
+Point                       Observed (checker: expression)                 Test
+=========================== ============================================== ==========================
+``nr4_rx_start``,           top: a sample start beat taken with the NR bit ``nr8_ring_mix``,
+``nr8_rx_start``            0 or 1                                         ``nr8_mismatch``
+``nr4_chan_start``,         top: a channel start beat taken with header    ``nr8_ring_mix``,
+``nr8_chan_start``          bit 33 at 0 or 1                               ``nr8_mismatch``
+``status_nr_mismatch``      top: a status write with code NR_MISMATCH      ``nr8_mismatch``
+``nr8_cut_start``           top: a start beat taken with an odd number of  ``nr8_cut_start``
+                            beats of an NR = 8 packet taken
+``nr8_cut_tlast``           top: TLAST on the first beat of an RE          ``nr8_cut_tlast``
+``nr8_cut_timeout``         top: INPUT_TIMEOUT cycles without a channel or ``nr8_cut_timeout``
+                            sample beat while half an RE is taken
+``nr8_cut_abort``           top: CTRL.ABORT written while half an RE is    ``nr8_cut_abort``
+                            taken
+``nr8_cut_reset``           top: reset asserted while half an RE is taken  ``nr8_cut_reset``
+=========================== ============================================== ==========================
+
+Every point of this table was seen hit by the tests named on seed 1, run as
+``make test`` runs them, and every eight-antenna test passed there. The
+targets at NR = 8 gave these figures.
+
+=========================== ============================================== =======================
+Figure                      Value                                          Make target
+=========================== ============================================== =======================
+slot at NR = 8              157,707 cycles against 160,000                 ``make test``
+                                                                           (``target_slot_nr8``)
+sign BER of 8x4 16-QAM      0.010156 against 0.010144 for exhaustive ML,   ``make test``
+                            ratio 1.0012 against 1.25, no RE erased        (``target_ber_nr8``)
+classifier at NR = 8        1,096 of 1,096 groups equal to the             ``make test``
+                            floating-point rule, no limit                  (``target_classifier_nr8``)
+14 x 273 PRBs at NR = 8     183,766 cycles, 45,864 REs equal to the model  ``make test``
+                                                                           (``top_nr8_long``)
+=========================== ============================================== =======================
+
+``make fuzz`` (seed 1) drew 860 of its 2,135 jobs at NR = 8, 356 of them in
+interference mode and 191 iterative, and checked 698 of them. It drew 76 NR
+mismatches (48 jobs ended as NR_MISMATCH), 22 invalid NR codes, 14 cuts inside
+an RE by a start bit, a TLAST or a short packet (2, 6 and 6) and 2 stalls
+inside an RE, with no hang and no unflagged corrupted LLR.
+
 Coverage
 --------
 
@@ -1105,6 +1268,12 @@ Rows        Killed   Proved equivalent                      Waived    Make targe
 47          39       7 (M06, M08, M28, M43, M49, M50,       1 (M30)   ``make mutants``
                      M51)
 =========== ======== ====================================== ========= ====================
+
+These figures are from the last whole run. M30 has since left the table,
+because the QR filter row now picks its operands a cycle ahead and the line is
+gone. M29 moved with its line into ``dsd_qr_gram_lane`` and is still killed.
+M28 still survives, but its eqy job gives no verdict on the scale frame for
+eight antennas, so it is listed in ``MUTANT_KNOWN_ISSUES``.
 
 An earlier draw added M40 to M47 for the RTL of iterative detection: three
 rows in the a-priori path, one in the input buffer with its drain allowance

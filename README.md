@@ -1,8 +1,8 @@
 # Doune-SD
 
 Doune-SD is a soft-output MIMO detector for a 5G NR user-equipment modem. It
-detects up to four layers from four receive antennas, in QPSK, 16-QAM, 64-QAM
-or 256-QAM, with the two-stage modified repeated tree search of the thesis
+detects up to four layers from four or eight receive antennas, in QPSK,
+16-QAM, 64-QAM or 256-QAM, with the two-stage modified repeated tree search of the thesis
 "Low-Complexity Soft-Output Sphere Decoding with Modified Repeated Tree Search
 Strategy" (chapters 3 and 4), and delivers 8-bit max-log LLRs in RE order. Up
 to two co-scheduled interfering layers of unknown modulation are classified by
@@ -42,15 +42,22 @@ dsd_health <-- events of the input buffer, QR unit, dispatcher, classifier,
   allowance per stream covers the late rest of a job that ended early, so no
   traffic on a stream can hold a job. After a failed status write the block lets go
   of the input it holds, so the host sends the jobs from RING_HEAD on again.
+  Jobs take four or eight receive antennas (descriptor field NR), with 1 + 3·NR
+  channel beats per PRB and NR/4 sample beats per RE. Each stream's start beat
+  carries the sender's NR, and a job whose start beat has the other NR ends as
+  NR_MISMATCH with every RE erased. An RE enters the y FIFO whole, so a packet
+  cut between an RE's two beats never pairs half an RE with the next job.
   A 32-beat channel FIFO lets the channel stream lead the samples by two PRBs
-  (the exact bound is in `doc/interface.rst`), and the samples may lead by the
-  256-entry y FIFO.
+  at NR = 4 and one at NR = 8 (the exact bound is in `doc/interface.rst`), and
+  the samples may lead by the 256-entry y FIFO, one whole RE per entry.
 - Regularized sorted QR (LDL of the Gram matrix of [H; σI], reciprocal square
-  root by digit recurrence), one 4x4 group every 16 cycles, standard and
-  modified ordering, relative ill-conditioning test, saturation flags, and a
-  per-level factor for the search's child order. Its error against floating
-  point is bounded in `doc/qr.rst` ("Precision").
-- Rotation of four REs per group, tag allocation in RE order, RE store and
+  root by digit recurrence), one group of four or eight receive antennas by
+  up to four layers every 16 cycles, standard and modified ordering, relative
+  ill-conditioning test, saturation flags, and a per-level factor for the
+  search's child order. Its error against floating point is bounded in
+  `doc/qr.rst` ("Precision").
+- Rotation of four REs per group over the job's four or eight antennas at
+  one RE every two cycles, tag allocation in RE order, RE store and
   dispatcher with an erasure bypass.
 - 16 engines, each with four contexts on one node pipeline and one visit per
   cycle. Stage 1 is a Schnorr-Euchner search up to 256-QAM with the cap T1. A
@@ -140,47 +147,55 @@ requirements let a layout take whole, so `make pnr` lays out the design unit by
 unit from one `syn/pnr/config.mk` and one `syn/pnr/dsd_pnr.sdc`. Units under
 40,000 cells are laid out whole. The QR unit is laid out as its frames
 (`dsd_qr_scale`, `dsd_qr_gram`, and `dsd_qr_solve` and `dsd_qr_update` at each
-level). The rotation (63,594 cells) and the engine (about 124,000 cells) are
-laid out whole although they are past that limit. The rotation has no parts
-and no size parameter, and the engine's sub-modules hold no registers and pass
-whole context records (tens of thousands of ports each), so a layout of one of
-them alone would time nothing of the engine's cycle. `make pnr` lays out the
+level) and the parts placed beside them (`dsd_qr_gram_sum`, and
+`dsd_qr_filter`, one layout for all four levels). The rotation (86,334 cells)
+and the engine (about 124,000 cells) are laid out whole although they are past
+that limit. The rotation has no parts and no size parameter, and the engine's
+sub-modules hold no registers and pass whole context records (tens of
+thousands of ports each), so a layout of one of them alone would time nothing
+of the engine's cycle. `make pnr` lays out the
 units and frames, and the two whole units run as `make pnr-unit
 UNIT=dsd_engine PNR_CELL_LIMIT=125000` and `make pnr-unit UNIT=dsd_rotate
-PNR_CELL_LIMIT=70000`, followed by `make pnr-report UNITS="dsd_engine
+PNR_CELL_LIMIT=90000`, followed by `make pnr-report UNITS="dsd_engine
 dsd_rotate"`.
 
 | layout | cells after layout | slow corner setup / hold (ps) | fast corner setup / hold (ps) |
 |---|---|---|---|
 | `dsd_regs` | 4,425 | +972.7 / +51.9 | +1024.6 / +33.1 |
-| `dsd_job_proc` | 5,588 | +821.3 / +35.4 | +954.7 / +27.4 |
-| `dsd_input_buf` | 36,960 | +419.5 / +52.8 | +768.7 / +12.0 |
+| `dsd_job_proc` | 5,634 | +814.7 / +30.7 | +949.1 / +29.4 |
+| `dsd_input_buf` | 44,239 | +444.4 / +57.5 | +789.1 / +15.0 |
 | `dsd_dispatch` | 26,896 | +505.2 / +26.8 | +800.7 / +20.2 |
 | `dsd_llr` | 55,410 | +432.0 / +40.8 | +759.8 / +20.6 |
 | `dsd_classifier` | 12,454 | +873.6 / +53.6 | +1516.1 / +13.6 |
 | `dsd_rob` | 20,836 | +913.3 / +25.1 | +997.5 / +23.9 |
 | `dsd_packer` | 6,314 | +1332.4 / +38.5 | +1700.8 / +25.7 |
-| `dsd_health` | 10,127 | +801.3 / +53.7 | +945.2 / +35.5 |
-| `dsd_qr_scale` | 40,311 | +1037.8 / +38.8 | +1707.2 / +23.0 |
-| `dsd_qr_gram` | 62,862 | +547.6 / +39.9 | +1303.2 / +27.6 |
-| `dsd_qr_solve`, level 0 | 32,965 | +903.2 / +27.3 | +1772.0 / +25.5 |
-| `dsd_qr_solve`, level 1 | 41,543 | +883.0 / +36.2 | +1757.4 / +24.1 |
-| `dsd_qr_solve`, level 2 | 43,362 | +734.0 / +27.7 | +1674.7 / +24.9 |
-| `dsd_qr_solve`, level 3 | 42,513 | +752.1 / +40.2 | +1618.1 / +25.0 |
-| `dsd_qr_update`, level 0 | 62,696 | +159.6 / +43.7 | +1110.4 / +26.6 |
-| `dsd_qr_update`, level 1 | 55,463 | +290.1 / +45.7 | +1188.8 / +24.3 |
-| `dsd_qr_update`, level 2 | 52,686 | +377.1 / +47.6 | +1261.0 / +23.2 |
-| `dsd_qr_update`, level 3 | 44,693 | +447.5 / +36.1 | +1323.8 / +20.5 |
-| `dsd_rotate` (whole) | 78,963 | +590.1 / +51.4 | +957.0 / +16.7 |
+| `dsd_health` | 10,380 | +722.0 / +56.2 | +900.0 / +35.6 |
+| `dsd_qr_scale` | 78,172 | +1055.9 / +52.0 | +1651.8 / +22.2 |
+| `dsd_qr_gram` | 55,842 | +545.4 / +27.1 | +1326.0 / +24.5 |
+| `dsd_qr_gram_sum` | 35,339 | +724.2 / +40.5 | +1670.2 / +23.4 |
+| `dsd_qr_filter` | 13,384 | +1080.2 / +50.6 | +1605.0 / +32.9 |
+| `dsd_qr_solve`, level 0 | 48,982 | +950.9 / +45.7 | +1723.6 / +24.8 |
+| `dsd_qr_solve`, level 1 | 60,396 | +719.2 / +51.5 | +1636.7 / +24.4 |
+| `dsd_qr_solve`, level 2 | 60,861 | +732.4 / +45.9 | +1639.7 / +25.8 |
+| `dsd_qr_solve`, level 3 | 65,559 | +625.1 / +53.3 | +1550.4 / +24.8 |
+| `dsd_qr_update`, level 0 | 66,785 | +285.7 / +48.4 | +1189.7 / +22.9 |
+| `dsd_qr_update`, level 1 | 58,584 | +286.8 / +47.0 | +1180.1 / +24.1 |
+| `dsd_qr_update`, level 2 | 54,952 | +441.5 / +38.7 | +1270.3 / +23.0 |
+| `dsd_qr_update`, level 3 | 31,146 | +536.7 / +29.6 | +1315.9 / +25.2 |
+| `dsd_rotate` (whole) | 110,841 | +493.2 / +44.7 | +890.0 / +13.6 |
 | `dsd_engine` (whole) | 143,328 | +388.6 / +32.3 | +764.6 / +9.3 |
 
 Every layout routes every net with no router DRC violation, and the
 equivalence checker proves each routed netlist equal to its RTL (`make
-pnr-report`). The rows of `dsd_regs`, `dsd_job_proc`, `dsd_input_buf`,
-`dsd_dispatch`, `dsd_llr`, `dsd_health` and `dsd_rotate` are from layouts of
-the design with iterative detection, run with SYNTH_THREADS=3 and
-PNR_CORES=3. The classifier, the reorder buffer, the packer, the QR frames and
-the engine were not laid out again, so their rows are from earlier layouts.
+pnr-report`). The rows of `dsd_job_proc`, `dsd_health`, `dsd_rotate`,
+`dsd_input_buf` and the QR frames and parts are from layouts of the design with
+eight receive antennas (the QR parts with SYNTH_THREADS=2 and PNR_CORES=2, the
+scale frame and the others with 3), and those of `dsd_regs`, `dsd_dispatch`
+and `dsd_llr` from the design with iterative detection. The classifier, the
+reorder buffer, the packer and the engine were not laid out again, so their
+rows are from earlier layouts. The QR scale frame's hold repair needs more
+buffers than the flow allows, as the other frames' did, so it takes the same
+post-clock-tree repair (`syn/pnr/hold.tcl`).
 The register file's and the LLR unit's ports need more edge than their cells'
 area gives, so their dies are drawn at 30 % and 18 % utilisation. The proofs
 hold every x of a reference strictly, and no reference has one. Cell counts include the hold buffers, which are many because
@@ -202,27 +217,31 @@ hold.
 | the same REs at T1 = 40, b = [2 2 2 2] (cap 60, not the default setting) | at most 1.25 times | 1.0169 times (9.905e-3) | `make test` (`target_ber_t40`) |
 | classifier decisions (N = 16, VBIAS = 6, NS = NI = 2, desired 16-QAM, interferers QPSK or 16-QAM, 16 to 19 dB, 1,096 groups) equal to the floating-point extended-alphabet ML vote | at least 99 % | 99.54 % (1,091 groups) | `make test` (`target_classifier`) |
 | one 273-PRB symbol in interference mode, NS = NI = 2, T1 = 20, b = [4 4 4 4] (3,276 REs, cap 32) | none promised | 13,546 cycles | `make test` (`target_intf_symbol`) |
-| fuzzed jobs checked against the model (seed 1; 2,116 drawn, 884 of them interference jobs, 754 of those checked; 566 iterative jobs, 455 of those checked; 218 abandoned by resets before they sent a beat; 380 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 22 status writes failing after a failed descriptor fetch; 59 runs of lost packets in a row, k = 1 to 9: 6, 3, 7, 4, 4, 1, 1, 2 and 31, every job with the code of the interface chapter's table, and 31 recoveries past the window; stale packets on the channel and sample streams at ages 1, 32,767, 32,768, 65,527 and others: 11, 19, 19, 19 and 65; a-priori packets 22 short, 22 long, 22 cut by a start bit, 32 lost, with a lost start bit or made stale, 53 stale copies ahead, 215 strays during plain jobs, 141 jobs with bytes of -128, 6 with APRI_SCALE = 0; 88 aborts, 5 of them ignored with the table empty; 101 time-outs declared by the model, 22 of them in or right after a batch with an abort) | 2,000, no hang, no unflagged corrupted LLR | 2,001 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
+| the full slot at eight receive antennas (8x4 channels, the same load and stall) | 160,000 cycles | 157,707 cycles | `make test` (`target_slot_nr8`) |
+| sign BER on 20,160 REs of 8x4 16-QAM at 12.64 dB, defaults, against exhaustive max-log ML (1.0144e-2) | at most 1.25 times | 1.0012 times (1.0156e-2) | `make test` (`target_ber_nr8`) |
+| classifier decisions at eight receive antennas, the settings of `target_classifier` | none promised | 100 % (1,096 of 1,096 groups) | `make test` (`target_classifier_nr8`) |
+| a 14-symbol, 273-PRB job at eight receive antennas (95,550 channel and 91,728 sample beats), every RE against the model | pass | 45,864 REs bit for bit, 183,766 cycles | `make test` (`nr8_long`) |
+| fuzzed jobs checked against the model (seed 1; 2,135 drawn, 860 of them at eight receive antennas with 76 NR mismatches, 22 invalid NR codes, 14 cuts and 2 stalls inside an RE; 639 iterative jobs, 474 of those checked; 60 runs of lost packets in a row, k = 1 to 9: 5, 5, 7, 2, 1, 6, 1, 2 and 31, every job with the code of the interface chapter's table, and 31 recoveries past the window; 28 status writes failing after a failed descriptor fetch; 378 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 85 aborts, 7 of them ignored with the table empty; 123 time-outs declared by the model, 34 of them in or right after a batch with an abort) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | iterative detection in the block, the same REs and priors as `make apri-measure`: I_E of the extrinsic bytes and sign BER of L_D at I_A 0.2, 0.5 and 0.8 (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 6.94e-4 | `make apri-ber` |
 | iterative detection on the model, BER test's REs with a-priori LLRs at I_A 0.2, 0.5 and 0.8: extrinsic information I_E and sign BER of L_D (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 7.0e-4 | `make apri-measure` |
-| QR unit interval and latency | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
+| QR unit interval and latency, at NR = 4 and NR = 8 | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
 | node visits per busy engine cycle, random load / cap-60 load | 1 | 0.953 / 0.963 | `make test` (`engine`) |
 | issue slots beyond the visits of any RE, not counting the passes that prepare an extended level (plain, decided, extended, re-run and resumed runs) | at most 2 | 2 (1 for extended runs) | `make test` (`engine`) |
 | line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 98.70 % of lines, 97.79 % of branches (12 and 18 points excluded), every required cover point of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 47 rows (30 drawn across the units, three of them replaced when their lines were gone, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, and 3 for the engine package), each unit test from its random initial state: 39 killed, M06, M08, M28, M43, M49, M50 and M51 proved equivalent with eqy, M30 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 46 rows (30 drawn across the units, four of them replaced when their lines were gone and one, M30, gone with its line, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, and 3 for the engine package), each unit test from its random initial state: 39 killed, M06, M08, M28, M43, M49, M50 and M51 proved equivalent with eqy (figures of the last whole run, before M30 left) | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 124,242 cells, −84.0 ps (missed), +18.2 ps (run with SYNTH_THREADS=3) | `make synth-engine` |
-| QR unit alone: setup slack, hold slack | met | +267.9 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
+| QR unit alone: cells, setup slack, hold slack | met | 247,396 cells, +3.6 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | register file alone: cells, setup slack, hold slack | met | 1,847 cells, +1124.1 ps, +28.9 ps | `make synth-unit UNIT=dsd_regs` |
-| job processor alone: cells, setup slack, hold slack | met | 3,668 cells, +339.5 ps, +26.0 ps | `make synth-unit UNIT=dsd_job_proc` |
-| input buffer alone: cells, setup slack, hold slack | met | 29,175 cells, +53.6 ps, +6.5 ps | `make synth-unit UNIT=dsd_input_buf` |
-| rotation alone: cells, setup slack, hold slack | met | 63,594 cells, +144.1 ps, +22.3 ps | `make synth-unit UNIT=dsd_rotate` |
+| job processor alone: cells, setup slack, hold slack | met | 3,679 cells, +330.4 ps, +27.0 ps | `make synth-unit UNIT=dsd_job_proc` |
+| input buffer alone: cells, setup slack, hold slack | met | 34,751 cells, +116.2 ps, +7.0 ps (eight receive antennas, SYNTH_THREADS=3) | `make synth-unit UNIT=dsd_input_buf` |
+| rotation alone: cells, setup slack, hold slack | met | 86,334 cells, +88.9 ps, +22.3 ps | `make synth-unit UNIT=dsd_rotate` |
 | dispatcher alone: cells, setup slack, hold slack | met | 16,927 cells, +143.8 ps, +23.0 ps | `make synth-unit UNIT=dsd_dispatch` |
 | LLR unit alone: cells, setup slack, hold slack | met | 29,966 cells, +195.3 ps, +22.2 ps | `make synth-unit UNIT=dsd_llr` |
-| health counters alone: cells, setup slack, hold slack | met | 7,627 cells, +116.9 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
-| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,260,224 cells, −352.8 ps (missed, inside an engine; −49.9 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair | `make synth` |
+| health counters alone: cells, setup slack, hold slack | met | 7,794 cells, +163.0 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
+| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,365,128 cells, −314.8 ps (missed, inside an engine; −6.0 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair (SYNTH_THREADS=2) | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (62 s) | `make gls` |
-| unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 21 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
+| unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 23 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
 
 The syntheses of single units from the register file to the health counters,
 and `make synth`, ran with SYNTH_THREADS=3.
@@ -235,9 +254,21 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
 
 ## Known issues
 
+- After a start beat for the other NR, the input buffer stops the other
+  streams as it does after a framing error, so a beat that arrives on another
+  stream in the cycle after the mismatched start beat is still taken for the
+  job. The reference model ends the job's input on every stream in the cycle
+  of the mismatched start beat, so there the other stream's drain allowance
+  can be one beat below the model's. The mismatched stream itself takes
+  nothing after its start beat. The unit test checks the allowance only where
+  the other stream has not started (`make test`, `input_buf`).
+- At NR = 8 the y FIFO's entry grows from 129 to 258 bits, and the FIFO takes
+  10 fakeregfile_128x64 tiles instead of 6. The one-port fakeram macros would
+  take fewer, but the FIFO writes and reads in the same cycle.
 - Setup timing of the whole design is not closed before layout. `make synth`
-  (16 engines, SYNTH_THREADS=3) gives −352.8 ps (total −24.9 ns) at the slow
-  corner, from the side record of stage 1 into stage 2 inside one engine. One
+  (16 engines, eight-antenna input, SYNTH_THREADS=2) gives −314.8 ps (total
+  −18.6 ns) at the slow corner, from the side record of stage 1 into the node
+  ring inside one engine, and −352.8 ps on the run before it. One
   engine alone (`make synth-engine`) gave −35.5 ps before the a-priori rules
   and +37.4 ps with them, and gives −84.0 ps with the guesses that replaced the
   wait pass. Its worst paths lie in logic that the guesses left as it was, the
@@ -256,9 +287,11 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   190 ps between runs. The engine laid out whole meets setup by +388.6 ps at
   the slow corner, so the figure before layout is pessimistic, but the whole
   design has not been laid out. Outside the engines the worst path is the
-  rotation's first multiply stage (−49.9 ps, from a filter register with a
-  fan-out of 34 that synthesis leaves unbuffered), which meets alone by
-  +144.1 ps (`make synth-unit UNIT=dsd_rotate`) and after layout by +590.1 ps.
+  rotation's first multiply stage (−6.0 ps in `make synth`, −49.9 ps on the
+  run before with lanes for four antennas), from a filter register that
+  synthesis leaves unbuffered, now with a fan-out of 36. The rotation alone
+  meets by +88.9 ps (`make synth-unit UNIT=dsd_rotate`) and after layout by
+  +493.2 ps.
   The LLR unit's extrinsic stage, which ended the 20 worst paths outside the
   engines at −142.7 ps in the run before, now forms L_E with one carry chain
   and no longer shows among them.
@@ -342,10 +375,13 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   bound is checked in simulation on every RE of the engine's unit test and by
   its bound checker, extended runs, resumes and re-runs included, with the
   passes that prepare an extended level counted apart.
-- Mutant M30 is waived on reasoning and not proved. M28 is proved
-  equivalent with the products and shifts cut out of both designs, and M50
-  with its product cut out.
-- The mutant table leans to control logic. 32 of its 47 rows are on lines
+- Mutant M28 survives its unit test and its eqy job no longer gives a
+  verdict: the QR scale frame for eight antennas makes the job's state
+  partition too large (`dv/mutants/eqy/README.rst`). It is listed in
+  MUTANT_KNOWN_ISSUES. By reasoning it is equivalent, because on a tie the
+  smallest exponent is rewritten with the value it already holds, but that is
+  not proved. M30 has left the mutant table with its line.
+- The mutant table leans to control logic. 35 of its 50 rows are on lines
   that the draw counts as control, where the requirements ("Verification and
   sign-off") ask for half, because earlier draws of one or two lines took the
   control half first.

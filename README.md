@@ -240,7 +240,7 @@ hold.
 | LLR unit alone: cells, setup slack, hold slack | met | 29,966 cells, +195.3 ps, +22.2 ps | `make synth-unit UNIT=dsd_llr` |
 | health counters alone: cells, setup slack, hold slack | met | 7,794 cells, +163.0 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,365,128 cells, −314.8 ps (missed, inside an engine; −6.0 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair (SYNTH_THREADS=2) | `make synth` |
-| synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist (62 s) | `make gls` |
+| synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist with the eight-antenna input (170 s) | `make gls` |
 | unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 23 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
 
 The syntheses of single units from the register file to the health counters,

@@ -262,6 +262,26 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   can be one beat below the model's. The mismatched stream itself takes
   nothing after its start beat. The unit test checks the allowance only where
   the other stream has not started (`make test`, `input_buf`).
+- The interface chapter does not say whether the REs of a group that were
+  taken before a cut (REs 4 and 5 in its example of a cut inside an RE) leave
+  detected or erased, and the top-level tests accept either.
+- The reference model does not compute READY, so the channel lead at NR = 8
+  and the sample lead are checked against the chapter's formulas by the input
+  buffer's unit test and checker only, not by the model.
+- The QR unit alone meets the clock by +3.6 ps before layout at eight antennas
+  (`make synth-unit UNIT=dsd_qr`, +267.9 ps before), its worst path in the
+  unchanged `dsd_qr_dot2`. Of its parts synthesized alone, `dsd_qr_filter`
+  (−11.1 ps) and `dsd_qr_solve` at level 0 (−4.4 ps) miss before layout, and
+  every part meets after layout (table under Layout).
+- The rotation sums all eight antennas at NR = 4 and relies on antennas 4 to
+  7 and filter columns 4 to 7 being zero. Its checker asserts this for the
+  samples, and the QR unit's test checks the filter columns, but the
+  rotation's checker does not.
+- The `input_apri` unit test fails on seed 3 (stuck in its phase of mixed
+  jobs at n = 24 to 32 with 1,021 beats held) on the tree before the
+  sequence module as well. CI runs seed 1. Not examined.
+- When the model cannot decide an aborted job, the fuzz scoreboard checks it
+  by rule only and does not count such jobs in its RESULT lines.
 - At NR = 8 the y FIFO's entry grows from 129 to 258 bits, and the FIFO takes
   10 fakeregfile_128x64 tiles instead of 6. The one-port fakeram macros would
   take fewer, but the FIFO writes and reads in the same cycle.

@@ -468,7 +468,7 @@ path finished, and may do either at Δ = 0). The test also counts the guesses
 that the engine withdraws (design chapter, "A-priori values in the loop"), as
 issue slots without a visit. On seed 1 its 1,677
 iterative tasks, with priors drawn at random and against the channel as well as
-with it, took 57,785 issue slots for 50,046 visits, 1,987 of them withdrawn
+with it, took 59,184 issue slots for 51,378 visits, 2,023 of them withdrawn
 guesses (``make test``, ``engine``).
 
 =========================================== =========================================

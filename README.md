@@ -335,7 +335,7 @@ coverage`, 11 proofs, and 44 mutant rows with 4 equivalence jobs.
   "A-priori values in the loop"). A withdrawn guess issues no visit, so no RE
   exceeds T1 + T2, but it costs an issue slot, and such REs can take more than
   cap + 2 slots. On the engine test's iterative tasks (seed 1, priors drawn at
-  random and against the channel as well as with it) 1,987 of 57,785 issue
+  random and against the channel as well as with it) 2,023 of 59,184 issue
   slots were withdrawn guesses (`make test`, `engine`). The slot with a-priori
   packets withdrew 129,704 guesses and meets its 160,000 cycles by 1,467
   (`target_slot_apri`). Skipping the bound for a failing node whose own bound

@@ -1099,8 +1099,9 @@ under one make jobserver of ``JOBS`` slots, so a run never uses more than
 time, the compile time and the largest generated function of every build.
 
 The target tests (``slot``, ``slot_cap``, ``ber``, ``ber_t40``,
-``classifier`` and ``intf_symbol``) stay out of the coverage run, because each
-of them alone runs for minutes in the simulator. They run in ``make test``.
+``classifier``, ``intf_symbol`` and those at eight antennas) and ``nr8_long``
+stay out of the coverage run, because each of them alone runs for minutes in
+the simulator. They run in ``make test``.
 
 Figures
 ~~~~~~~
@@ -1108,11 +1109,12 @@ Figures
 ================================ ========== ========== =======================
 Tests                            Line       Branch     Make target
 ================================ ========== ========== =======================
-unit and top-level tests         98.70 %    97.79 %    ``make coverage``
+unit and top-level tests         99.07 %    98.34 %    ``make coverage``
 ================================ ========== ========== =======================
 
-The run missed 13 of 1,002 line points and 33 of 1,490 branch points (12 and
-18 more are excluded), which ``build/coverage/missed.txt`` lists after a run.
+The run of the CI run below missed 9 of 972 line points and 24 of 1,442
+branch points (12 and 16 more are excluded), which
+``build/coverage/missed.txt`` lists after a run.
 Every required cover point of the plan was hit, and ``stall_axi_r`` and
 ``stall_axi_b`` were not.
 
@@ -1138,11 +1140,11 @@ File                            Function                       Lines
 ``dsd_node_metric.sv``          ``clamp_centre()``             173, 176
 ``dsd_qr_dot2.sv``              ``wide_part()``,               46, 51
                                 ``narrow_part()``
-``dsd_qr_pkg.sv``               ``shift_signed()``,            130, 148, 149
+``dsd_qr_pkg.sv``               ``shift_signed()``,            139, 157, 158
                                 ``saturate()``
-``dsd_qr_solve.sv``             ``coef_part()``,               197, 203
+``dsd_qr_solve.sv``             ``coef_part()``,               201, 207
                                 ``operand_part()``
-``dsd_rotate.sv``               ``saturate()``,                232, 236, 262
+``dsd_rotate.sv``               ``saturate()``,                240, 244, 270
                                 ``window_size()``
 ``dsd_s1_engine.sv``            ``pick_row()``                 87
 ``dsd_s2_engine.sv``            ``delta_sat()``                282, 285

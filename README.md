@@ -227,7 +227,7 @@ hold.
 | QR unit interval and latency, at NR = 4 and NR = 8 | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
 | node visits per busy engine cycle, random load / cap-60 load | 1 | 0.953 / 0.963 | `make test` (`engine`) |
 | issue slots beyond the visits of any RE, not counting the passes that prepare an extended level (plain, decided, extended, re-run and resumed runs) | at most 2 | 2 (1 for extended runs) | `make test` (`engine`) |
-| line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 98.70 % of lines, 97.79 % of branches (12 and 18 points excluded), every required cover point of the test plan hit | `make coverage` |
+| line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 99.07 % of lines, 98.34 % of branches (12 and 16 points excluded), all 83 required cover points of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 46 rows (30 drawn across the units, four of them replaced when their lines were gone and one, M30, gone with its line, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, and 3 for the engine package), each unit test from its random initial state: 39 killed, M06, M08, M28, M43, M49, M50 and M51 proved equivalent with eqy (figures of the last whole run, before M30 left) | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 124,242 cells, −84.0 ps (missed), +18.2 ps (run with SYNTH_THREADS=3) | `make synth-engine` |

@@ -1220,8 +1220,8 @@ still gave one of 10.5 MB. The unit testbenches' largest functions are up to
 (``tb_classifier``, 790 s) under a load of 45. The top-level tests run in 1
 to 5 seconds each in Verilator, except ``counters`` (11 s), ``sink_stall``
 (29 s), ``fuzz_quick`` (43 s) and ``reg_meet`` (58 s). In a CI run on 8
-free cores from an empty cache, the whole ``.ci/run`` took 1,650 s with the
-iterative tests and the a-priori stream in the design.
+free cores from an empty cache, the whole ``.ci/run`` took 1,907 s with the
+eight-antenna tests and targets in the design, against 1,650 s before them.
 
 In the read-write case of ``reg_meet`` the register read returns on the
 clock edge that the port monitor records it on. The two run in either order,
@@ -1267,15 +1267,26 @@ on their own, for example ``python3 dv/mutants/mutants.py run M21 M43`` with
 =========== ======== ====================================== ========= ====================
 Rows        Killed   Proved equivalent                      Waived    Make target
 =========== ======== ====================================== ========= ====================
-47          39       7 (M06, M08, M28, M43, M49, M50,       1 (M30)   ``make mutants``
-                     M51)
+50          43       6 (M06, M08, M43, M49, M50, M51)       none      ``make mutants``
 =========== ======== ====================================== ========= ====================
 
-These figures are from the last whole run. M30 has since left the table,
-because the QR filter row now picks its operands a cycle ahead and the line is
-gone. M29 moved with its line into ``dsd_qr_gram_lane`` and is still killed.
-M28 still survives, but its eqy job gives no verdict on the scale frame for
-eight antennas, so it is listed in ``MUTANT_KNOWN_ISSUES``.
+M28 survives as well and is listed in ``MUTANT_KNOWN_ISSUES``, because its
+eqy job gives no verdict on the scale frame for eight antennas. M30 has left
+the table, because the QR filter row now picks its operands a cycle ahead and
+the line is gone. M29 moved with its line into ``dsd_qr_gram_lane`` and is
+still killed. M24 left with its adder line when the rotation took eight
+antennas, and M53 was drawn for the rotation in its place. The draw for the
+eight-antenna lines added M54 and M55 in the sample intake, M56 in the Gram
+lane and M57 in the filter row, and all four are killed::
+
+    python3 dv/mutants/mutants.py draw --unit input_buf --file rtl/dsd_input_rx.sv \
+        --count 2 --control 1 --seed 29
+    python3 dv/mutants/mutants.py draw --unit qr --file rtl/dsd_qr_gram_lane.sv \
+        --count 1 --control 0 --seed 29
+    python3 dv/mutants/mutants.py draw --unit qr --file rtl/dsd_qr_filter.sv \
+        --count 1 --control 1 --seed 29
+
+The script counts M57, a product operand, as control.
 
 An earlier draw added M40 to M47 for the RTL of iterative detection: three
 rows in the a-priori path, one in the input buffer with its drain allowance

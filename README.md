@@ -229,7 +229,7 @@ hold.
 | issue slots beyond the visits of any RE, not counting the passes that prepare an extended level (plain, decided, extended, re-run and resumed runs) | at most 2 | 2 (1 for extended runs) | `make test` (`engine`) |
 | line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 99.07 % of lines, 98.34 % of branches (12 and 16 points excluded), all 83 required cover points of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 50 rows (30 drawn across the units, five of them replaced when their lines were gone and M30 gone with its line, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, 3 for the engine package and 4 for the lines of eight receive antennas), each unit test from its random initial state: 43 killed, M06, M08, M43, M49, M50 and M51 proved equivalent with eqy, M28 survived without a proof and listed | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 50 rows (30 drawn across the units, four of them replaced when their lines were gone and M30 gone with its line, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, 3 for the engine package and 4 for the lines of eight receive antennas), each unit test from its random initial state: 43 killed, M06, M08, M43, M49, M50 and M51 proved equivalent with eqy, M28 survived without a proof and listed | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack | met | 124,242 cells, −84.0 ps (missed), +18.2 ps (run with SYNTH_THREADS=3) | `make synth-engine` |
 | QR unit alone: cells, setup slack, hold slack | met | 247,396 cells, +3.6 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
 | register file alone: cells, setup slack, hold slack | met | 1,847 cells, +1124.1 ps, +28.9 ps | `make synth-unit UNIT=dsd_regs` |
@@ -251,8 +251,8 @@ what it needs and runs `make lint elab test coverage formal mutants`) took 32
 minutes (1,907 s) on 8 cores, with the compiler cache empty at the start: 113
 tests passed in `make test`, 102 in `make coverage`, 11 proofs, and 50 mutant
 rows with 6 equivalence jobs (M28 listed). That is past the half hour that the
-requirements aim at, because the eight-antenna targets and `nr8_long` run in
-`make test` (about four minutes of simulator time between them).
+requirements aim at. The run before the eight-antenna tests, targets and
+`nr8_long` took 1,650 s, and their time was not measured apart.
 
 ## Known issues
 

@@ -34,7 +34,7 @@ UNIT_TESTS = \
 
 # Top-level tests: name:filelist:top:options
 TOP_LIST = dv/top/files.f:tb_top
-TOP_QUICK = smoke plain_random back_to_back random_caps t1_eq_nt zero_column sigma0_sat lost_tlast extra_tlast lost_packet short_long interference tiny_column sigma_spread abort_mid abort_full abort_closed abort_empty registers field_error bus_error input_timeout sink_stall reset_traffic \
+TOP_QUICK = smoke plain_random back_to_back random_caps t1_eq_nt zero_column sigma0_sat lost_tlast extra_tlast lost_packet short_long interference tiny_column sigma_spread abort_mid abort_full abort_closed abort_empty abort_poll registers field_error bus_error bus_error_poll input_timeout sink_stall reset_traffic \
   counters counters_sat lead_ahead lead_bound lead_past lead_abort_stale lead_timeout_stale \
   reg_meet ring_change fuzz_quick stale_age stale_left seq_next write_error_held \
   lost_lead_full lost_run timeout_tail \

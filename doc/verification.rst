@@ -591,6 +591,12 @@ rejected 2 x 273 job at NR = 8 cut after
 abort with every reorder entry in use       ``abort_full``, ``rob``
 abort closing with an empty beat            ``abort_closed``, ``packer``
 bus error on fetch and on status write      ``bus_error``, ``job_proc``
+CTRL, STATUS and IRQ_STATUS read back to    ``abort_poll``
+back around the end of an abort written as
+0x3, after 5 to 40 sample beats
+CTRL, STATUS, IRQ_STATUS, RING_HEAD and     ``bus_error_poll``
+JOBS_BY_CODE[2] read back to back around a
+failed descriptor fetch
 reset in mid-traffic                        ``reset_traffic``, every unit test
 every health counter against the model      ``counters``
 counter read two cycles after its event     ``counters``

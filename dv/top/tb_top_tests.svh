@@ -1082,6 +1082,7 @@ endclass
 `include "tb_top_intf.svh"
 `include "tb_top_apri.svh"
 `include "tb_top_nr8.svh"
+`include "tb_top_poll.svh"
 
 // Every test is the static task run() of a class named after it. Verilator
 // inlines module tasks into their caller, which made all the tests one C++
@@ -1107,9 +1108,11 @@ task automatic run_test(string name);
     "abort_full": test_abort_full::run();
     "abort_closed": test_abort_closed::run();
     "abort_empty": test_abort_empty::run();
+    "abort_poll": test_abort_poll::run();
     "registers": test_registers::run();
     "field_error": test_field_error::run();
     "bus_error": test_bus_error::run();
+    "bus_error_poll": test_bus_error_poll::run();
     "input_timeout": test_input_timeout::run();
     "sink_stall": test_sink_stall::run();
     "reset_traffic": test_reset_traffic::run();

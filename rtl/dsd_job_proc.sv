@@ -101,7 +101,8 @@ module dsd_job_proc
   typedef enum logic [1:0] {
     ABORT_IDLE,
     ABORT_FLUSH,
-    ABORT_DRAIN
+    ABORT_DRAIN,
+    ABORT_CLOSE
   } abort_state_e;
 
   // Fetch unit
@@ -409,6 +410,9 @@ module dsd_job_proc
 
   // Halt on a bus error. ENABLE is cleared as well, so a later write of
   // ENABLE = 1 is seen as a restart; it takes effect once the table is empty.
+  // HALTED is set from the registered event, so it reads 1 from the same edge
+  // as the ENABLE clear and BUS_ERROR. The pending clear stops the fetch in
+  // the cycle between.
   assign bus_error = fetch_bus_error | b_error;
   assign restart = halted && restart_armed && regs_jp_enable && table_jobs == '0 &&
                    !write_busy && abort_state == ABORT_IDLE;
@@ -419,7 +423,7 @@ module dsd_job_proc
       write_failed  <= 1'b0;
       restart_armed <= 1'b0;
     end else begin
-      if (bus_error) begin
+      if (jp_regs_irq_set[IRQ_BUS_ERROR]) begin
         halted <= 1'b1;
       end else if (restart) begin
         halted <= 1'b0;
@@ -488,9 +492,12 @@ module dsd_job_proc
         end
         ABORT_DRAIN: begin
           if (abort_finish) begin
-            abort_state <= ABORT_IDLE;
+            abort_state <= ABORT_CLOSE;
           end
         end
+        // The abort reads as running until the ENABLE clear and ABORT_DONE
+        // registered from its finish take effect, so the three change at one edge
+        ABORT_CLOSE: abort_state <= ABORT_IDLE;
         default: abort_state <= ABORT_IDLE;
       endcase
     end

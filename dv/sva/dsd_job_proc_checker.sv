@@ -4,65 +4,67 @@
 module dsd_job_proc_checker
   import dsd_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      m_axi_arvalid,
-    input logic                      m_axi_arready,
-    input logic     [  AXI_ID_W-1:0] m_axi_arid,
-    input logic     [AXI_ADDR_W-1:0] m_axi_araddr,
-    input logic     [           7:0] m_axi_arlen,
-    input logic     [           2:0] m_axi_arsize,
-    input logic     [           1:0] m_axi_arburst,
-    input logic     [           3:0] m_axi_arcache,
-    input logic     [           2:0] m_axi_arprot,
-    input logic                      m_axi_rvalid,
-    input logic                      m_axi_rready,
-    input logic     [AXI_DATA_W-1:0] m_axi_rdata,
-    input logic     [           1:0] m_axi_rresp,
-    input logic                      m_axi_rlast,
-    input logic                      m_axi_awvalid,
-    input logic                      m_axi_awready,
-    input logic     [  AXI_ID_W-1:0] m_axi_awid,
-    input logic     [AXI_ADDR_W-1:0] m_axi_awaddr,
-    input logic     [           7:0] m_axi_awlen,
-    input logic     [           2:0] m_axi_awsize,
-    input logic     [           1:0] m_axi_awburst,
-    input logic     [           3:0] m_axi_awcache,
-    input logic     [           2:0] m_axi_awprot,
-    input logic                      m_axi_wvalid,
-    input logic                      m_axi_wready,
-    input logic     [AXI_DATA_W-1:0] m_axi_wdata,
-    input logic     [AXI_STRB_W-1:0] m_axi_wstrb,
-    input logic                      m_axi_wlast,
-    input logic                      m_axi_bvalid,
-    input logic                      m_axi_bready,
-    input logic     [           1:0] m_axi_bresp,
-    input logic     [AXI_ADDR_W-1:6] regs_jp_ring_base,
-    input logic     [RING_IDX_W-1:0] regs_jp_ring_size,
-    input logic     [RING_IDX_W-1:0] jp_regs_ring_head,
-    input logic     [     IRQ_W-1:0] jp_regs_irq_set,
-    input job_cfg_t [ NUM_SLOTS-1:0] jp_cfg,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       m_axi_arvalid,
+    input logic                       m_axi_arready,
+    input logic      [  AXI_ID_W-1:0] m_axi_arid,
+    input logic      [AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic      [           7:0] m_axi_arlen,
+    input logic      [           2:0] m_axi_arsize,
+    input logic      [           1:0] m_axi_arburst,
+    input logic      [           3:0] m_axi_arcache,
+    input logic      [           2:0] m_axi_arprot,
+    input logic                       m_axi_rvalid,
+    input logic                       m_axi_rready,
+    input logic      [AXI_DATA_W-1:0] m_axi_rdata,
+    input logic      [           1:0] m_axi_rresp,
+    input logic                       m_axi_rlast,
+    input logic                       m_axi_awvalid,
+    input logic                       m_axi_awready,
+    input logic      [  AXI_ID_W-1:0] m_axi_awid,
+    input logic      [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic      [           7:0] m_axi_awlen,
+    input logic      [           2:0] m_axi_awsize,
+    input logic      [           1:0] m_axi_awburst,
+    input logic      [           3:0] m_axi_awcache,
+    input logic      [           2:0] m_axi_awprot,
+    input logic                       m_axi_wvalid,
+    input logic                       m_axi_wready,
+    input logic      [AXI_DATA_W-1:0] m_axi_wdata,
+    input logic      [AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic                       m_axi_wlast,
+    input logic                       m_axi_bvalid,
+    input logic                       m_axi_bready,
+    input logic      [           1:0] m_axi_bresp,
+    input logic      [AXI_ADDR_W-1:6] regs_jp_ring_base,
+    input logic      [RING_IDX_W-1:0] regs_jp_ring_size,
+    input logic      [RING_IDX_W-1:0] jp_regs_ring_head,
+    input logic      [     IRQ_W-1:0] jp_regs_irq_set,
+    input logic                       jp_regs_enable_clear,
+    input logic                       jp_regs_halted,
+    input job_cfg_t  [ NUM_SLOTS-1:0] jp_cfg,
     input apri_cfg_t [ NUM_SLOTS-1:0] jp_apri_cfg,
-    input logic                      jp_flush,
-    input logic                      jp_inbuf_valid,
-    input logic                      inbuf_jp_ready,
-    input logic     [    SLOT_W-1:0] jp_inbuf_slot,
-    input logic                      units_jp_idle,
-    input logic                      regs_jp_abort,
-    input logic                      jp_regs_aborting,
+    input logic                       jp_flush,
+    input logic                       jp_inbuf_valid,
+    input logic                       inbuf_jp_ready,
+    input logic      [    SLOT_W-1:0] jp_inbuf_slot,
+    input logic                       units_jp_idle,
+    input logic                       regs_jp_abort,
+    input logic                       jp_regs_aborting,
     // Internal state of the job table
-    input logic     [ NUM_SLOTS-1:0] occupied,
-    input logic                      table_fill,
-    input logic     [    SLOT_W-1:0] fill_slot,
-    input logic     [    SLOT_W-1:0] head_slot,
+    input logic      [ NUM_SLOTS-1:0] occupied,
+    input logic                       table_fill,
+    input logic      [    SLOT_W-1:0] fill_slot,
+    input logic      [    SLOT_W-1:0] head_slot,
     // Input release after a failed status write
-    input logic                      regs_jp_enable,
-    input logic                      jp_inbuf_discard,
-    input logic                      jp_inbuf_drop,
-    input logic                      halted,
-    input logic                      write_failed,
-    input logic     [             1:0] table_jobs,
-    input logic                      b_error
+    input logic                       regs_jp_enable,
+    input logic                       jp_inbuf_discard,
+    input logic                       jp_inbuf_drop,
+    input logic                       halted,
+    input logic                       write_failed,
+    input logic      [           1:0] table_jobs,
+    input logic                       b_error
 );
 
   localparam int FLUSH_SETTLE = 3;
@@ -266,8 +268,9 @@ module dsd_job_proc_checker
     else $error("dsd_job_proc: jp_cfg of an occupied slot changed");
 
     assert_apri_cfg_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        occupied[slot] |=> $stable(jp_apri_cfg[slot]))
+    assert property (@(posedge clk) disable iff (!rst_n) occupied[slot] |=> $stable(
+        jp_apri_cfg[slot]
+    ))
     else $error("dsd_job_proc: jp_apri_cfg of an occupied slot changed");
 
     assert_no_fill_occupied :
@@ -340,7 +343,6 @@ module dsd_job_proc_checker
   assert property (@(posedge clk) disable iff (!rst_n) |occupied |-> occupied[head_slot])
   else $error("dsd_job_proc: the oldest slot is empty while another is occupied");
 
-  // Cover points: every completion code, in the status record or, for a bus
   // The input is let go only in a halt after a failed status write, with the
   // table empty and no abort, and the drop ends when ENABLE reads 1
   assert_release_when :
@@ -360,10 +362,41 @@ module dsd_job_proc_checker
   else $error("dsd_job_proc: drop differs from release without ENABLE");
 
   assert_release_needs_write_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !write_failed ##1 write_failed |-> $past(b_error))
+  assert property (@(posedge clk) disable iff (!rst_n) !write_failed ##1 write_failed |-> $past(
+      b_error
+  ))
   else $error("dsd_job_proc: write failure recorded without a failed status write");
 
+  // The abort's end and a halt reach the registers at one edge together with
+  // their ENABLE clear and interrupt, which the register file applies a cycle
+  // after it sees them
+  assert_abort_done_while_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_regs_irq_set[IRQ_ABORT_DONE] |-> jp_regs_aborting && jp_regs_enable_clear)
+  else $error("dsd_job_proc: ABORT_DONE set pending while the abort no longer reads as running");
+
+  assert_aborting_falls_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      jp_regs_aborting
+  ) |-> $past(
+      jp_regs_irq_set[IRQ_ABORT_DONE] && jp_regs_enable_clear
+  ))
+  else $error("dsd_job_proc: aborting fell apart from the ENABLE clear and ABORT_DONE");
+
+  assert_halt_with_bus_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_regs_irq_set[IRQ_BUS_ERROR] |-> jp_regs_enable_clear ##1 jp_regs_halted)
+  else $error("dsd_job_proc: a bus error did not clear ENABLE and halt at one edge");
+
+  assert_halted_rises_with_bus_error :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      jp_regs_halted
+  ) |-> $past(
+      jp_regs_irq_set[IRQ_BUS_ERROR]
+  ))
+  else $error("dsd_job_proc: HALTED rose apart from the BUS_ERROR event");
+
+  // Cover points: every completion code, in the status record or, for a bus
   // error, in the interrupt it raises instead
   logic status_beat;
   status_e status_code;
@@ -383,61 +416,63 @@ module dsd_job_proc_checker
 endmodule
 
 bind dsd_job_proc dsd_job_proc_checker u_job_proc_checker (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .m_axi_arvalid    (m_axi_arvalid),
-    .m_axi_arready    (m_axi_arready),
-    .m_axi_arid       (m_axi_arid),
-    .m_axi_araddr     (m_axi_araddr),
-    .m_axi_arlen      (m_axi_arlen),
-    .m_axi_arsize     (m_axi_arsize),
-    .m_axi_arburst    (m_axi_arburst),
-    .m_axi_arcache    (m_axi_arcache),
-    .m_axi_arprot     (m_axi_arprot),
-    .m_axi_rvalid     (m_axi_rvalid),
-    .m_axi_rready     (m_axi_rready),
-    .m_axi_rdata      (m_axi_rdata),
-    .m_axi_rresp      (m_axi_rresp),
-    .m_axi_rlast      (m_axi_rlast),
-    .m_axi_awvalid    (m_axi_awvalid),
-    .m_axi_awready    (m_axi_awready),
-    .m_axi_awid       (m_axi_awid),
-    .m_axi_awaddr     (m_axi_awaddr),
-    .m_axi_awlen      (m_axi_awlen),
-    .m_axi_awsize     (m_axi_awsize),
-    .m_axi_awburst    (m_axi_awburst),
-    .m_axi_awcache    (m_axi_awcache),
-    .m_axi_awprot     (m_axi_awprot),
-    .m_axi_wvalid     (m_axi_wvalid),
-    .m_axi_wready     (m_axi_wready),
-    .m_axi_wdata      (m_axi_wdata),
-    .m_axi_wstrb      (m_axi_wstrb),
-    .m_axi_wlast      (m_axi_wlast),
-    .m_axi_bvalid     (m_axi_bvalid),
-    .m_axi_bready     (m_axi_bready),
-    .m_axi_bresp      (m_axi_bresp),
-    .regs_jp_ring_base(regs_jp_ring_base),
-    .regs_jp_ring_size(regs_jp_ring_size),
-    .jp_regs_ring_head(jp_regs_ring_head),
-    .jp_regs_irq_set  (jp_regs_irq_set),
-    .jp_cfg           (jp_cfg),
-    .jp_apri_cfg      (jp_apri_cfg),
-    .jp_flush         (jp_flush),
-    .jp_inbuf_valid   (jp_inbuf_valid),
-    .inbuf_jp_ready   (inbuf_jp_ready),
-    .jp_inbuf_slot    (jp_inbuf_slot),
-    .units_jp_idle    (units_jp_idle),
-    .regs_jp_abort    (regs_jp_abort),
-    .jp_regs_aborting (jp_regs_aborting),
-    .occupied         (occupied),
-    .table_fill       (table_fill),
-    .fill_slot        (fill_slot),
-    .head_slot        (head_slot),
-    .regs_jp_enable   (regs_jp_enable),
-    .jp_inbuf_discard (jp_inbuf_discard),
-    .jp_inbuf_drop    (jp_inbuf_drop),
-    .halted           (halted),
-    .write_failed     (write_failed),
-    .table_jobs       (table_jobs),
-    .b_error          (b_error)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .m_axi_arvalid       (m_axi_arvalid),
+    .m_axi_arready       (m_axi_arready),
+    .m_axi_arid          (m_axi_arid),
+    .m_axi_araddr        (m_axi_araddr),
+    .m_axi_arlen         (m_axi_arlen),
+    .m_axi_arsize        (m_axi_arsize),
+    .m_axi_arburst       (m_axi_arburst),
+    .m_axi_arcache       (m_axi_arcache),
+    .m_axi_arprot        (m_axi_arprot),
+    .m_axi_rvalid        (m_axi_rvalid),
+    .m_axi_rready        (m_axi_rready),
+    .m_axi_rdata         (m_axi_rdata),
+    .m_axi_rresp         (m_axi_rresp),
+    .m_axi_rlast         (m_axi_rlast),
+    .m_axi_awvalid       (m_axi_awvalid),
+    .m_axi_awready       (m_axi_awready),
+    .m_axi_awid          (m_axi_awid),
+    .m_axi_awaddr        (m_axi_awaddr),
+    .m_axi_awlen         (m_axi_awlen),
+    .m_axi_awsize        (m_axi_awsize),
+    .m_axi_awburst       (m_axi_awburst),
+    .m_axi_awcache       (m_axi_awcache),
+    .m_axi_awprot        (m_axi_awprot),
+    .m_axi_wvalid        (m_axi_wvalid),
+    .m_axi_wready        (m_axi_wready),
+    .m_axi_wdata         (m_axi_wdata),
+    .m_axi_wstrb         (m_axi_wstrb),
+    .m_axi_wlast         (m_axi_wlast),
+    .m_axi_bvalid        (m_axi_bvalid),
+    .m_axi_bready        (m_axi_bready),
+    .m_axi_bresp         (m_axi_bresp),
+    .regs_jp_ring_base   (regs_jp_ring_base),
+    .regs_jp_ring_size   (regs_jp_ring_size),
+    .jp_regs_ring_head   (jp_regs_ring_head),
+    .jp_regs_irq_set     (jp_regs_irq_set),
+    .jp_regs_enable_clear(jp_regs_enable_clear),
+    .jp_regs_halted      (jp_regs_halted),
+    .jp_cfg              (jp_cfg),
+    .jp_apri_cfg         (jp_apri_cfg),
+    .jp_flush            (jp_flush),
+    .jp_inbuf_valid      (jp_inbuf_valid),
+    .inbuf_jp_ready      (inbuf_jp_ready),
+    .jp_inbuf_slot       (jp_inbuf_slot),
+    .units_jp_idle       (units_jp_idle),
+    .regs_jp_abort       (regs_jp_abort),
+    .jp_regs_aborting    (jp_regs_aborting),
+    .occupied            (occupied),
+    .table_fill          (table_fill),
+    .fill_slot           (fill_slot),
+    .head_slot           (head_slot),
+    .regs_jp_enable      (regs_jp_enable),
+    .jp_inbuf_discard    (jp_inbuf_discard),
+    .jp_inbuf_drop       (jp_inbuf_drop),
+    .halted              (halted),
+    .write_failed        (write_failed),
+    .table_jobs          (table_jobs),
+    .b_error             (b_error)
 );

@@ -25,6 +25,7 @@ module dsd_regs_checker
     input logic                                               regs_jp_abort,
     input logic                                               regs_health_clear,
     input logic                                               jp_regs_aborting,
+    input logic                                               jp_regs_halted,
     input logic [                 IRQ_W-1:0]                  jp_regs_irq_set,
     input logic                                               jp_regs_enable_clear,
     input logic                                               irq,
@@ -184,6 +185,21 @@ module dsd_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) jp_regs_enable_clear |=> !regs_jp_enable)
   else $error("dsd_regs: CTRL.ENABLE not cleared");
 
+  // CTRL.ABORT and STATUS.ABORTING fall, and STATUS.HALTED rises, at the edge
+  // that clears ENABLE and sets the event's interrupt, so no read sees one
+  // without the others
+  assert_abort_end_reads_together :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      jp_regs_aborting
+  ) |-> !regs_jp_enable && irq_status[IRQ_ABORT_DONE])
+  else $error("dsd_regs: CTRL.ABORT reads 0 while ENABLE reads 1 or ABORT_DONE reads 0");
+
+  assert_halt_reads_together :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      jp_regs_halted
+  ) |-> !regs_jp_enable && irq_status[IRQ_BUS_ERROR])
+  else $error("dsd_regs: STATUS.HALTED reads 1 while ENABLE reads 1 or BUS_ERROR reads 0");
+
   assert_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable))
   else $error("dsd_regs: irq does not follow IRQ_STATUS and IRQ_ENABLE");
@@ -214,6 +230,7 @@ bind dsd_regs dsd_regs_checker u_regs_checker (
     .regs_jp_abort       (regs_jp_abort),
     .regs_health_clear   (regs_health_clear),
     .jp_regs_aborting    (jp_regs_aborting),
+    .jp_regs_halted      (jp_regs_halted),
     .jp_regs_irq_set     (jp_regs_irq_set),
     .jp_regs_enable_clear(jp_regs_enable_clear),
     .irq                 (irq),

@@ -838,8 +838,9 @@ the sample intake does. While a plain job takes input it keeps its state
 machine in the waiting state, so READY stays high and every start beat is
 judged, until both intakes of the other streams have ended the job's packets.
 From then on the plain job judges nothing, READY falls, and a beat in the
-register waits for the next job. A start beat taken in the same cycle as the job's
-last channel or sample beat already belongs to the next job, so a plain job
+register waits for the next job. A start beat taken in the same cycle as the
+later of the job's last channel and sample beats already belongs to the next
+job, so a plain job
 judges a start beat only once the channel and sample intakes have decided every
 beat that they held when the start beat was first held (``others_busy`` in
 ``dsd_input_buf``). That view comes from registers of the other intakes, so

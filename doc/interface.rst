@@ -566,6 +566,11 @@ of J + W starts within (W - 2) · INPUT_TIMEOUT cycles of the end of job J,
 because the running job is then at most J + W - 1. The host sends the other
 streams' packets as before.
 
+On the a-priori stream, with each packet sent by the rule of `Taking the
+packet`_, a job whose a-priori packet was lost ends as FRAMING_ERROR when the
+start beat of the next a-priori packet reaches the block before the job's input
+has ended, and as INPUT_TIMEOUT otherwise. Every other job runs normally.
+
 Erasures
 --------
 
@@ -630,12 +635,11 @@ stream. A start beat is then judged by its sequence number.
 * Any other d: the packet is stale, dropped up to its TLAST and counted in
   APRI_DROPPED_PACKETS.
 
-So a host can send an iterative job's a-priori packet as soon as it has the
-LLRs, with up to W - 1 plain jobs between two iterative ones. As an example,
-job 5 is iterative, job 6 plain and job 7 iterative, and the host sends the
-a-priori packets of jobs 5 and 7 back to back. Job 5 takes its own packet,
-and the start beat of job 7's packet (d = 2) is held through jobs 5 and 6 and
-taken by job 7.
+So a host can send an iterative job's a-priori packet once the job that takes
+input is no more than W jobs before it. As an example, job 5 is iterative, job
+6 plain and job 7 iterative, and the host sends the a-priori packets of jobs 5
+and 7 back to back. Job 5 takes its own packet, and the start beat of job 7's
+packet (d = 2) is held through jobs 5 and 6 and taken by job 7.
 
 A rejected descriptor with APRI = 1 has its a-priori packet drained by the
 same rules as its other two packets. A rejected descriptor with APRI = 0 is
@@ -644,12 +648,16 @@ treated as a plain job on the a-priori stream.
 A start beat is judged by the job whose input is running in the cycle it is
 taken, except that a start beat taken in the same cycle as the job's last
 input beat on another stream, or after the job's own a-priori packet has ended,
-is judged by the next job. As an example, plain job 7 takes its last sample
-beat in the same cycle as an a-priori start beat, and job 8 is iterative. Job
-8 judges the beat when its input starts. Numbered 8, the beat is taken by job
-8. Numbered 9, it is held, and job 8, which has then lost its own a-priori
-packet, ends as FRAMING_ERROR, and job 9 takes the packet. Numbered 7, it is
-stale for job 8 and is dropped and counted.
+is judged by the next job. The last input beat is the beat that ends the job's
+input, which on the channel and sample streams is the later of its last channel
+beat and its last sample beat. So a start beat taken with the last sample beat
+while the channel packet still runs is judged by the running job. As an
+example, plain job 7 takes its last sample beat, after its last channel beat,
+in the same cycle as an a-priori start beat, and job 8 is iterative. Job 8
+judges the beat when its input starts. Numbered 8, the beat is taken by job 8.
+Numbered 9, it is held, and job 8, which has then lost its own a-priori packet,
+ends as FRAMING_ERROR, and job 9 takes the packet. Numbered 7, it is stale for
+job 8 and is dropped and counted.
 
 Missing and extra a-priori input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -715,12 +723,9 @@ dropped as belonging to no job.
 Abort and failed status writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An abort treats the a-priori stream as the other two (see `Abort`_, step 1). An
-a-priori packet that has started is drained to its TLAST or until the
-time-out. A packet that has not started, also one whose first beat the block
-holds, is left to be dropped later as stale and counted in
-APRI_DROPPED_PACKETS. A packet that the block is dropping as stale or as
-belonging to no job goes on being dropped.
+An abort treats the a-priori stream as the other two (see `Abort`_, step 1).
+A packet that the block is dropping as stale or as belonging to no job goes on
+being dropped.
 
 After a halt in which a status write failed, the block lets go of the
 a-priori stream in the same way as the other two (see `Errors`_). It discards
@@ -739,9 +744,10 @@ table at that edge counts. During an abort:
 
 1. No descriptor is fetched. The input intake stops taking new groups. A packet
    that has started on either stream is drained to its TLAST (or until the
-   time-out). Packets that have not started are left with the sender and are
-   dropped later as stale, also when the first beat of one is already held in
-   the block.
+   time-out). Packets that have not started are left with the sender. A first
+   beat that the block holds stays held, and the first job to take input after
+   the abort judges it by the sequence rule, so an aborted job's packet is
+   dropped as stale and a later job's is taken for its job.
 2. Every RE already admitted to the reorder buffer and not yet released leaves
    as an erasure, in order, whether or not its result has arrived.
 3. The open LLR packet closes. If LLRs of it are still held, they leave with
@@ -961,7 +967,7 @@ cycle
 An a-priori beat and a channel or sample beat in Both are taken when their READYs are high. The
 one cycle                                        streams share nothing at the ports, and the order
                                                  is free.
-An a-priori start beat in the cycle in which a   The running job judges the beat, see
+An a-priori start beat in the cycle in which a   The next job judges the beat, see
 job's last input beat on another stream is taken `Iterative jobs`_.
 CTRL.ABORT in the cycle an a-priori start beat   The beat is judged as before the abort. A packet
 is taken                                         that it starts for the running job is drained to

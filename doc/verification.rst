@@ -209,9 +209,10 @@ stream keeps its start beat, so that random faults never lose more than one
 packet in a row. A packet 65,528 jobs old (SEQ + W) is not drawn, because the
 job it is taken for lies outside a batch. In a batch of lost packets in a row
 the jobs from the ninth on are plain. The job held up by the lost packets takes
-the a-priori stream meanwhile, and the packet of an iterative job more than W
-jobs behind it would be dropped as stale, which the table of lost packets does
-not foresee.
+the a-priori stream meanwhile, and the testbench sends every a-priori packet
+without waiting, so the packet of an iterative job more than W jobs behind it
+would break the interface chapter's rule for sending it ("Iterative jobs")
+and could be dropped as stale.
 
 Targets
 -------

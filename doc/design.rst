@@ -36,6 +36,11 @@ Wrappers: ``dsd_fifo``, ``dsd_ram_1rw``, ``dsd_ram_1r1w``, ``dsd_reset_sync``.
 Records are the packed structs of ``dsd_pkg``. Port names follow
 ``source_destination_meaning``.
 
+``dsd_ram_1rw`` gives read data in the cycle after ``en`` with ``wr_en`` low and
+holds it until the next read. After a write, ``rd_data`` is not defined until
+the next read, because the macros return the old word on a write and the
+simulation array keeps the last read.
+
 Handshakes
 ----------
 

@@ -206,6 +206,7 @@ Offset      Name              Access Fields
 0x028       INPUT_TIMEOUT     RW     [23:0] input time-out in cycles. Reset value 0x01_0000.
                                      Zero is taken as 2^24.
 0x02C       COUNTER_CTRL      RW     [0] CLEAR: write 1 to clear every health counter.
+                                     Reads as zero.
 0x100-0x1FF COUNTERS          RO     Health counters, see `Health counters`_.
 =========== ================= ====== ========================================================
 
@@ -224,6 +225,12 @@ IRQ_ENABLE reset to 0. A write of CTRL.ENABLE in the cycle the block clears it
 (bus error, end of abort) loses. An EXOKAY response counts as OKAY. The job
 table, the descriptor decoded ahead and the reads in flight hold at most three
 jobs together.
+
+An IRQ_STATUS bit reads 1 from the second cycle after the handshake of its
+event. For JOB_DONE and JOB_ERROR that is the B of the status write, and for
+BUS_ERROR the B with the error or the last read beat of a descriptor with an
+error on any beat. ABORT_DONE reads 1 from the cycle in which CTRL.ABORT reads
+0. ``irq`` follows in the same cycle.
 
 Descriptor ring
 ---------------
@@ -315,6 +322,8 @@ Bits    Field         Meaning
 [95:64] ERASED_RES    Of those, REs sent as erasures.
 ======= ============= ==========================================================
 
+Bits not in the table are written as 0.
+
 ==== ============== ================================================================
 Code Name           Meaning
 ==== ============== ================================================================
@@ -335,12 +344,16 @@ Input packets and jobs
 ----------------------
 
 Jobs take their input packets in ring order, one job at a time. A job's input
-starts when the previous job's input has ended: both packets complete, the
-previous job ended early (short packet, time-out, the next job's sequence
-number, an NR mismatch), or it was rejected and its packets drained. Stream
-READY is low while no job is taking input, so packets that arrive early wait
-with the sender. The one exception is the drop after a failed status write (see
-`Errors`_).
+starts when the previous job's input has ended and every group of the previous
+job but the last has left the input buffer. A job's input has ended when both
+packets are complete, when the job ended early (short packet, time-out, the
+next job's sequence number, an NR mismatch), or when it was rejected and its
+packets drained. Stream READY is low while no job is taking input, apart from a
+first beat that the block holds, so packets that arrive early wait with the
+sender. The one exception is the drop after a failed status write (see
+`Errors`_). While the QR unit keeps up, each group of the previous job that is
+still in the input buffer delays the next job's input by up to one QR interval
+(16 cycles).
 
 The two streams are independent, and the sender must drive them so. Either
 stream may lead the other by a fixed amount. Past it, the block holds that
@@ -373,7 +386,7 @@ ends (at its TLAST or a start bit inside it) or the job's input is cut short by
 a time-out or the next job's sequence number, and from then on the rest of the
 channel packet is taken as fast as the block can use it. The lead does not
 reach into the next job: the next job's channel packet waits with the sender
-until this job's input has ended, apart from its first beat, which the block
+until that job's input starts, apart from its first beat, which the block
 takes and holds when it comes right behind this job's last beat. Within the
 lead, READY stays high as long as the QR unit keeps up with the groups; a QR
 unit that falls behind can fill the channel FIFO and hold READY low earlier.
@@ -457,12 +470,12 @@ descriptor says, so every late beat of a sender at NR = 8 lies within it. An
 allowance that is too large for a sender at NR = 4 does no harm, because it is
 cleared when the next job takes its own packet.
 
-A packet that ends before its length is short: the missing REs leave as
-erasures (LENGTH_ERROR). Beats after the expected length up to TLAST are
-dropped (LENGTH_ERROR). A start bit inside a packet ends the packet as short
-at that point, and the beat with the start bit begins the next packet. A
-channel beat whose header bit does not match its position in the PRB is
-misframed: the rest of the packet is dropped and the job ends as short.
+A packet that ends before its length is short: every group of four with a
+missing RE leaves as erasures (LENGTH_ERROR). Beats after the expected length
+up to TLAST are dropped (LENGTH_ERROR). A start bit inside a packet ends the
+packet as short at that point, and the beat with the start bit begins the next
+packet. A channel beat whose header bit does not match its position in the PRB
+is misframed: the rest of the packet is dropped and the job ends as short.
 
 At NR = 8 an RE enters the block whole. When the sample packet is cut between
 the two beats of an RE, the first beat, which the block has taken, is
@@ -471,8 +484,8 @@ packet. The cut can be a TLAST on the RE's first beat, a start bit on the beat
 after it, a time-out, an abort or a reset. A half RE never pairs with a beat
 of the next packet. As an example, a job at NR = 8 with 12 REs (24 beats)
 receives 13 beats and then the start beat of the next job's packet. REs 0 to
-5 are taken, the 13th beat is discarded, REs 6 to 11 are missing and leave as
-erasures, and the job ends as LENGTH_ERROR. The next job takes its
+5 are taken, the 13th beat is discarded, REs 6 to 11 are missing, and REs 4 to
+11 leave as erasures. The job ends as LENGTH_ERROR. The next job takes its
 packet from that start beat.
 
 The time-out counter of the running job counts every cycle in which at least
@@ -511,10 +524,14 @@ packet behind them.
 
 When the counter reaches INPUT_TIMEOUT, the job ends as short with code
 INPUT_TIMEOUT, and the rest of its packets is dropped up to TLAST when it
-arrives, or as a stale packet. The expected length on a stream is the
-packet's beat count given with the stream above, at the NR of the job's
-descriptor: ``SYM_COUNT * PRB_COUNT * (1 + 3 * NR)`` channel beats, NR/4
-sample beats per RE and ⌈L/16⌉ a-priori beats.
+arrives, or as a stale packet. With the job's last beat taken in cycle c and
+every later cycle counting, a beat offered in cycle c + INPUT_TIMEOUT is still
+taken, and from cycle c + INPUT_TIMEOUT + 1 on the job takes none.
+
+The expected length on a stream is the packet's beat count given with the
+stream above, at the NR of the job's descriptor:
+``SYM_COUNT * PRB_COUNT * (1 + 3 * NR)`` channel beats, NR/4 sample beats per
+RE and ⌈L/16⌉ a-priori beats.
 
 Packet lengths, length errors, the leads and the drain allowance count beats
 at the job's own NR, whereas the sequence window counts jobs and the time-out
@@ -579,6 +596,8 @@ the job code unchanged, when their PRB header has σ² = 0 or the saturation fla
 set, when their group is ill-conditioned (see the detection chapter) or when
 the QR or rotation arithmetic saturates a value the search uses. REs are erased
 with an error code when input is missing or mismatched, as above, and on abort.
+A saturated ȳ sets ERASE_NUMERIC, and counts in NUMERIC_ERASED_RES, also when
+the RE is erased for another reason, such as an ill-conditioned group.
 
 Iterative jobs
 --------------
@@ -663,8 +682,8 @@ Missing and extra a-priori input
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The errors of the a-priori packet are those of the sample packet, with the same
-codes. The a-priori input is checked RE by RE, whereas a missing sample erases
-its whole group of four.
+codes. The a-priori input is checked RE by RE, not by group as the samples
+are.
 
 * A packet that ends (at TLAST or at a start bit inside it) before ⌈L/16⌉
   beats is short, with code LENGTH_ERROR. The beat with the start bit begins
@@ -783,13 +802,13 @@ SLVERR or DECERR on a fetch          The ring halts (STATUS.HALTED, BUS_ERROR ir
                                      RING_HEAD stays on it. Jobs in the table finish.
 SLVERR or DECERR on a status write   The ring halts as above. The job is not counted
                                      as completed and RING_HEAD stays on it.
-Short, long or misframed packet      LENGTH_ERROR, missing REs erased
+Short, long or misframed packet      LENGTH_ERROR, groups with a missing RE erased
 Sequence number SEQ + 1 to SEQ + W   FRAMING_ERROR, every RE of the job erased,
 before the job's own packet          packet held for its job
 Own start beat with the other NR     NR_MISMATCH, every RE of the job erased,
                                      packets drained
 Any other sequence number            Packet dropped and counted, job unaffected
-Input time-out                       INPUT_TIMEOUT, missing REs erased
+Input time-out                       INPUT_TIMEOUT, groups with a missing RE erased
 σ² = 0 or saturation flag            REs of that PRB and symbol erased, code OK
 Ill-conditioned group                The group's REs erased, code OK
 Saturated QR or rotation value       The group's or RE's REs erased, code OK
@@ -954,8 +973,8 @@ clears it (bus error, end of an abort)
 CTRL.ABORT in the cycle the last job's status    The abort runs (flush, ENABLE cleared,
 write completes                                  ABORT_DONE) with no job left to abort.
 CTRL.ABORT = 1 during an abort                   Ignored.
-IRQ_STATUS write of 1 in the cycle an event sets The bit stays set.
-the same bit
+IRQ_STATUS write of 1 accepted before the bit    The bit stays set, see `Registers`_.
+that an event sets reads 1
 COUNTER_CTRL.CLEAR in the cycle a counter        The counter reads 0 afterwards; that event is
 increments                                       not counted. Events from the next cycle on
                                                  are counted, see `Health counters`_.

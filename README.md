@@ -264,9 +264,10 @@ requirements aim at. The run before the eight-antenna tests, targets and
   can be one beat below the model's. The mismatched stream itself takes
   nothing after its start beat. The unit test checks the allowance only where
   the other stream has not started (`make test`, `input_buf`).
-- The interface chapter does not say whether the REs of a group that were
-  taken before a cut (REs 4 and 5 in its example of a cut inside an RE) leave
-  detected or erased, and the top-level tests accept either.
+- The top-level tests accept the REs of a cut group that were taken before
+  the cut (REs 4 and 5 in the interface chapter's example of a cut inside an
+  RE) as detected or erased, although the chapter says that the whole group
+  leaves as erasures.
 - The reference model does not compute READY, so the channel lead at NR = 8
   and the sample lead are checked against the chapter's formulas by the input
   buffer's unit test and checker only, not by the model.
@@ -437,14 +438,10 @@ requirements aim at. The run before the eight-antenna tests, targets and
   expects the packet. The block does what the interface chapter says. This
   was seen on one of 300 seeds under Verilator (seed 225) and on none of seeds
   1 to 12 in either simulator.
-- The interface chapter's table of lost packets says that the jobs after the
-  lost ones run normally. With iterative jobs that holds only while each
-  a-priori packet that the sender has sent is at most W jobs ahead of the job
-  that takes input. In `make fuzz` on seed 1, plain job J, held up by nine lost
-  sample packets in a row, dropped the a-priori packets of jobs J + 9 and J + 10
-  as stale, and both ended as INPUT_TIMEOUT, which the model also gave. The fuzz
-  test now draws the jobs of such a batch from the ninth on as plain, so the
-  case is no longer drawn.
+- The fuzz test does not hold an a-priori packet back by the interface
+  chapter's rule for sending it ("Taking the packet"), so in a batch of lost
+  packets in a row it draws the jobs from the ninth on as plain
+  (`doc/verification.rst`, "Fuzz test").
 - `target_slot_cap` cannot put every RE at the cap: the search ends early for
   some REs even at low SNR (37,907 of 38,038 detected REs at the cap, mean
   59.98 of 60 visits).

@@ -36,6 +36,11 @@ Wrappers: ``dsd_fifo``, ``dsd_ram_1rw``, ``dsd_ram_1r1w``, ``dsd_reset_sync``.
 Records are the packed structs of ``dsd_pkg``. Port names follow
 ``source_destination_meaning``.
 
+``dsd_ram_1rw`` gives read data in the cycle after ``en`` with ``wr_en`` low and
+holds it until the next read. After a write, ``rd_data`` is not defined until
+the next read, because the macros return the old word on a write and the
+simulation array keeps the last read.
+
 Handshakes
 ----------
 
@@ -838,8 +843,9 @@ the sample intake does. While a plain job takes input it keeps its state
 machine in the waiting state, so READY stays high and every start beat is
 judged, until both intakes of the other streams have ended the job's packets.
 From then on the plain job judges nothing, READY falls, and a beat in the
-register waits for the next job. A start beat taken in the same cycle as the job's
-last channel or sample beat already belongs to the next job, so a plain job
+register waits for the next job. A start beat taken in the same cycle as the
+later of the job's last channel and sample beats already belongs to the next
+job, so a plain job
 judges a start beat only once the channel and sample intakes have decided every
 beat that they held when the start beat was first held (``others_busy`` in
 ``dsd_input_buf``). That view comes from registers of the other intakes, so

@@ -776,8 +776,8 @@ table at that edge counts. During an abort:
    beat boundary is closed by the empty beat. A job that has sent no beat and
    has no admitted RE sends no packet.
 4. When every unit is empty, each job in the table completes in ring order with
-   code ABORTED, CTRL.ENABLE is cleared, CTRL.ABORT reads 0 and ABORT_DONE is
-   set. A job keeps its own code when its packet closed (or, for a rejected
+   code ABORTED. Then CTRL.ENABLE, CTRL.ABORT and STATUS.ABORTING read 0 and
+   ABORT_DONE reads 1, all from the same cycle. A job keeps its own code when its packet closed (or, for a rejected
    job, its input was drained) in or before the cycle of the abort. The status
    counts are those of the packet as sent, and zero for a job that sent none.
 
@@ -820,9 +820,10 @@ takes input                          SEQ + 1 to SEQ + W, job unaffected
 A-priori byte of -128                Taken as -127 and counted, code unchanged
 ==================================== ================================================
 
-A bus error also clears CTRL.ENABLE. A halted ring restarts when software
-writes CTRL.ENABLE = 1 again: once the job table is empty, STATUS.HALTED clears
-and fetching resumes from RING_HEAD. Descriptors that were fetched but not yet
+A bus error also clears CTRL.ENABLE. ENABLE reads 0 from the cycle in which
+BUS_ERROR reads 1, and after a fetch error STATUS.HALTED reads 1 from that
+cycle too. A halted ring restarts when software writes CTRL.ENABLE = 1 again:
+once the job table is empty, STATUS.HALTED clears and fetching resumes from RING_HEAD. Descriptors that were fetched but not yet
 in the table when the ring halted (or when an abort started) are discarded and
 fetched again later. A job that was in the table when a status write failed
 still runs to the end of its packet, but it leaves without a status write, a

@@ -12,7 +12,13 @@ module dsd_input_apri_checker
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
+    input logic                                     run,
+    input logic                                     active,
     input logic                                     flush,
+    input logic                                     discard,
+    input logic                                     drop,
+    input logic                                     intake_idle,
+    input logic                                     idle,
     input logic                                     s_axis_apri_tvalid,
     input logic                                     s_axis_apri_tready,
     input logic      [      AXIS_W-1:0]             s_axis_apri_tdata,
@@ -85,6 +91,10 @@ module dsd_input_apri_checker
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> !inbuf_rot_apri_valid)
   else $error("dsd_input_apri: record offered during a flush");
 
+  assert_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !inbuf_rot_apri_valid)
+  else $error("dsd_input_apri: idle while offering a record");
+
   assert_record_of_job :
   assert property (@(posedge clk) disable iff (!rst_n) inbuf_rot_apri_valid |-> job_valid)
   else $error("dsd_input_apri: record offered with no iterative job");
@@ -140,6 +150,37 @@ module dsd_input_apri_checker
   assert property (@(posedge clk) disable iff (!rst_n) used <= window_count)
   else $error("dsd_input_apri: %0d beats used up from a window of %0d", used, window_count);
 
+  assert_fifo_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> fifo_level == '0)
+  else $error("dsd_input_apri: flush left beats in the a-priori FIFO");
+
+  // Dropped packets are judged by a running job and leave the holding register
+  assert_dropped_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) dropped_packet |-> active && !flush && !drop)
+  else $error("dsd_input_apri: packet dropped outside a job or during a flush");
+
+  assert_dropped_popped :
+  assert property (@(posedge clk) disable iff (!rst_n) dropped_packet |-> hold_pop)
+  else $error("dsd_input_apri: dropped start beat kept");
+
+  // Release after a failed status write: only between jobs, the held beat
+  // goes, and the stream takes every beat while the drop lasts
+  assert_release_between_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |-> !active && !flush && intake_idle)
+  else $error("dsd_input_apri: input released while a job or a flush runs");
+
+  assert_discard_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |=> !hold_valid)
+  else $error("dsd_input_apri: held beat kept through a discard");
+
+  assert_drop_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) drop && run |-> s_axis_apri_tready)
+  else $error("dsd_input_apri: TREADY low during the drop");
+
+  assert_drop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> !push && !dropped_packet)
+  else $error("dsd_input_apri: dropped beat went on");
+
   // Cover points
   `DSD_COVER(apri_straddle, taken && !inbuf_rot_apri.missing && needed == USED_W'(3))
   `DSD_COVER(apri_filler, taken && inbuf_rot_apri.missing)
@@ -160,7 +201,13 @@ bind dsd_input_apri_path dsd_input_apri_checker #(
 ) u_input_apri_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .run(ctrl_apri_run),
+    .active(ctrl_apri_active),
     .flush(ctrl_apri_flush),
+    .discard(ctrl_apri_discard),
+    .drop(ctrl_apri_drop),
+    .intake_idle(u_intake.state == dsd_pkg::INTAKE_IDLE),
+    .idle(apri_ctrl_idle),
     .s_axis_apri_tvalid(s_axis_apri_tvalid),
     .s_axis_apri_tready(s_axis_apri_tready),
     .s_axis_apri_tdata(s_axis_apri_tdata),

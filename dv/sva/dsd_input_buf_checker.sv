@@ -130,32 +130,6 @@ module dsd_input_buf_checker
                     RX_PER_BEAT * (group % GROUPS_PER_PRB) + 31);
   endfunction
 
-  // Beats the job has placed and REs it has written, for the lead
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chan_placed_q <= '0;
-      samples_q     <= '0;
-    end else if (accept) begin
-      chan_placed_q <= '0;
-      samples_q     <= '0;
-    end else begin
-      chan_placed_q <= chan_placed_q + COUNT_W'(chan_place_beat);
-      samples_q     <= samples_q + COUNT_W'(rx_push);
-    end
-  end
-
-  assign chan_taken_next   = chan_placed_q + 1'b1;
-  assign chan_lead_limit   = lead_limit(samples_q, nr8);
-  assign chan_lead_applies = active && !jp_flush && !reject && !rx_ended && chan_place_beat;
-
-  assert_chan_within_lead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chan_lead_applies |-> chan_taken_next <= chan_lead_limit)
-  else
-    $error(
-        "dsd_input_buf: channel beat %0d placed with %0d REs counted", chan_taken_next, samples_q
-    );
-
   // The reset checks start at the second edge, because flops behind a reset
   // synchronizer that starts low in a random initial state see no falling edge
   // and only take the reset at the first clock
@@ -396,6 +370,193 @@ module dsd_input_buf_checker
       rx_close |=> rx_add && !rx_own_start && !rx_drop)
   else $error("dsd_input_buf: sample beat judged while its allowance grows");
 
+  // Stale packets are judged by a running job and leave the holding register
+  assert_stale_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_stale || rx_stale |-> active && !jp_flush && !jp_inbuf_drop)
+  else $error("dsd_input_buf: stale packet counted outside a job or during a flush");
+
+  assert_stale_popped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_stale || rx_stale |-> (!chan_stale || chan_hold_pop) && (!rx_stale || rx_hold_pop))
+  else $error("dsd_input_buf: stale start beat counted and kept");
+
+  // Release after a failed status write: only between jobs, the held beats
+  // go, and both streams take every beat while the drop lasts
+  assert_release_between_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_discard |-> !active && !jp_flush && chan_idle && rx_idle)
+  else $error("dsd_input_buf: input released while a job or a flush runs");
+
+  assert_drop_with_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) jp_inbuf_drop |-> jp_inbuf_discard)
+  else $error("dsd_input_buf: drop without discard");
+
+  assert_discard_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_discard |=> !chan_hold_valid && !rx_hold_valid)
+  else $error("dsd_input_buf: held beat kept through a discard");
+
+  assert_drop_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_drop && run |-> s_axis_chan_tready && s_axis_rx_tready)
+  else $error("dsd_input_buf: READY low during the drop");
+
+  assert_drop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_drop |-> !chan_fifo_write && !rx_push && !chan_stale && !rx_stale &&
+      !inbuf_jp_done_valid)
+  else $error("dsd_input_buf: dropped beat went on");
+
+  // Records to the QR unit and the rotation hold until taken, except when a
+  // flush discards them
+  assert_group_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inbuf_qr_valid && !qr_inbuf_ready ##1 !jp_flush |->
+      inbuf_qr_valid && $stable(
+      inbuf_qr_group
+  ))
+  else $error("dsd_input_buf: group dropped or changed before it was taken");
+
+  assert_rx_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inbuf_rot_valid && !rot_inbuf_ready ##1 !jp_flush |->
+      inbuf_rot_valid && $stable(
+      inbuf_rot_rx
+  ))
+  else $error("dsd_input_buf: sample dropped or changed before it was taken");
+
+  // Flush, done and idle
+  assert_no_record_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_flush |-> !inbuf_qr_valid && !inbuf_rot_valid)
+  else $error("dsd_input_buf: record sent during a flush");
+
+  assert_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) inbuf_jp_done_valid |=> !inbuf_jp_done_valid)
+  else $error("dsd_input_buf: done longer than one cycle");
+
+  assert_no_done_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) jp_flush |=> !inbuf_jp_done_valid)
+  else $error("dsd_input_buf: done reported for a flushed job");
+
+  assert_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inbuf_idle |-> !inbuf_qr_valid && !inbuf_rot_valid)
+  else $error("dsd_input_buf: idle while holding a record");
+
+  // Channel FIFO: no beat lost at its input, only the running job's beats go
+  // in, and nothing is left in it between jobs, after a flush or when idle
+  assert_chan_fifo_write_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) chan_fifo_write |-> chan_fifo_ready)
+  else $error("dsd_input_buf: channel beat written to a full FIFO");
+
+  assert_chan_fifo_write_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_fifo_write |-> active && !reject && !jp_flush)
+  else $error("dsd_input_buf: channel FIFO written outside a job");
+
+  assert_chan_fifo_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_fifo_pop |-> chan_fifo_head_valid && !chan_fifo_discard)
+  else $error("dsd_input_buf: group builder read a beat that is not there");
+
+  assert_chan_fifo_empty_at_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jp_inbuf_valid && inbuf_jp_ready |-> chan_fifo_empty)
+  else $error("dsd_input_buf: channel FIFO not empty when a job starts");
+
+  assert_chan_fifo_empty_after_job :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |=> chan_fifo_empty)
+  else $error("dsd_input_buf: channel FIFO not empty after a job");
+
+  assert_chan_fifo_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) jp_flush |=> chan_fifo_empty)
+  else $error("dsd_input_buf: flush left words in the channel FIFO");
+
+  assert_idle_chan_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) inbuf_idle |-> chan_fifo_empty)
+  else $error("dsd_input_buf: idle with words in the channel FIFO");
+
+  // Channel lead, counted independently: beats placed in the packet and REs
+  // written for the job. The beat the stream offers would be the job's beat
+  // number placed + held + 1. Past the lead READY is low, and within it READY
+  // is high whenever the holding register has room or places its beat.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_placed_q <= '0;
+      samples_q     <= '0;
+    end else if (!active || jp_flush) begin
+      chan_placed_q <= '0;
+      samples_q     <= '0;
+    end else begin
+      chan_placed_q <= chan_placed_q + COUNT_W'(chan_place_beat);
+      samples_q     <= samples_q + COUNT_W'(rx_push);
+    end
+  end
+
+  assign chan_taken_next = chan_placed_q + COUNT_W'(chan_hold_valid) + 1'b1;
+  assign chan_lead_limit = lead_limit(samples_q, nr8);
+  assign chan_lead_applies = active && !reject && !jp_flush && chan_in_body && !rx_ended &&
+                             !chan_final_leaving;
+
+  assert_chan_lead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_lead_applies && s_axis_chan_tready |-> chan_taken_next <= chan_lead_limit)
+  else
+    $error(
+        "dsd_input_buf: channel beat %0d offered READY with %0d REs, lead ends at %0d",
+        chan_taken_next,
+        samples_q,
+        chan_lead_limit
+    );
+
+  assert_chan_lead_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_lead_applies && run && (!chan_hold_valid || chan_place_beat) &&
+      chan_taken_next <= chan_lead_limit |-> s_axis_chan_tready)
+  else
+    $error(
+        "dsd_input_buf: channel READY low for beat %0d with %0d REs, lead ends at %0d",
+        chan_taken_next,
+        samples_q,
+        chan_lead_limit
+    );
+
+  // Record counts of every finished job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      groups_q <= '0;
+      res_q    <= '0;
+    end else if (jp_flush || finish || !active) begin
+      groups_q <= '0;
+      res_q    <= '0;
+    end else begin
+      groups_q <= groups_q + COUNT_W'(group_push);
+      res_q    <= res_q + COUNT_W'(rx_push);
+    end
+  end
+
+  assert_group_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish |-> groups_q == (reject ? '0 : groups_expected))
+  else
+    $error("dsd_input_buf: job finished with %0d groups, expected %0d", groups_q, groups_expected);
+
+  assert_rx_per_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish |-> res_q == COUNT_W'(groups_q * GROUP_RES))
+  else $error("dsd_input_buf: job finished with %0d REs for %0d groups", res_q, groups_q);
+
+  assert_last_on_final_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_push |-> group_push_last == (groups_q + 1'b1 == groups_expected))
+  else $error("dsd_input_buf: last flag not on the final group");
+
+  assert_no_record_when_rejected :
+  assert property (@(posedge clk) disable iff (!rst_n) reject && active |-> !group_push && !rx_push)
+  else $error("dsd_input_buf: record of a rejected job");
+
 endmodule
 
 bind dsd_input_buf dsd_input_buf_checker u_input_buf_checker (
@@ -428,7 +589,7 @@ bind dsd_input_buf dsd_input_buf_checker u_input_buf_checker (
     .last_symbol         (last_symbol_q),
     .last_prb            (last_prb_q),
     .group_push          (u_group.push_any),
-    .group_push_last     (u_group.final_group),
+    .group_push_last     (u_group.group_next.last),
     .rx_push             (rx_fifo_valid && fifo_rx_ready),
     .inbuf_rx_nr8        (rx_fifo_data.nr8),
     .chan_draining       (u_chan.state == dsd_pkg::INTAKE_DROP),

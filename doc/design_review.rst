@@ -75,10 +75,10 @@ R3-3  serious  RING_BASE changed while a fetch is in      Ring registers change 
                                                                                                        (RING_TAIL during a fetch)
 R3-4  serious  A sender that finishes the channel packet  A channel FIFO lets the channel stream lead  ``input_buf`` (channel first per PRB, at
                before it starts the y packet stalls.      by two PRBs beyond the group whose samples   the channel lead, past the channel lead,
-                                                          are awaited; both stream leads are exact in  sample lead, channel packet first), lead
-                                                          the interface chapter. A sender that holds   assertions of ``dsd_input_buf_checker``
-                                                          its samples back for a longer channel packet
-                                                          still ends as INPUT_TIMEOUT, as specified.
+                                                          are awaited; both stream leads are exact in  sample lead, channel packet first), and
+                                                          the interface chapter. A sender that holds   ``dsd_input_buf_checker`` in every test
+                                                          its samples back for a longer channel packet (channel READY low past the lead and
+                                                          still ends as INPUT_TIMEOUT, as specified.   high within it)
 R3-5  serious  A job whose packet stalls for good holds   A time-out or a newer sequence number ends   ``input_timeout``, ``input_buf``
                the next job's input forever.              the job's input at once, and a second
                                                           expiry gives a drain up.

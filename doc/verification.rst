@@ -30,8 +30,8 @@ Top-level tests     ``dv/top``                      the whole block through its 
                                                     job-level model, every port with random
                                                     backpressure
 Bound checkers      ``dv/sva``                      concurrent assertions on every handshake, FIFO and
-                                                    unit invariant, bound into every test, and the
-                                                    cover points
+                                                    unit invariant, bound into every RTL test, and
+                                                    the cover points
 Formal proofs       ``dv/formal``                   SymbiYosys proofs of the FIFO, the reorder buffer,
                                                     the packer, the tag flow through the dispatcher
                                                     and the reorder buffer, and the classifier, at
@@ -66,6 +66,39 @@ release on: every READY, VALID and ``irq`` is known, the AXI4 burst controls
 are known, and addresses, responses, TKEEP, TLAST and TUSER are known while
 their VALID is high. A netlist that starts from X has only its resets to set
 these, so the gate-level tests rely on the same check.
+
+The input buffer's checker (``dsd_input_buf_checker``) runs in ``input_buf``
+and every top-level test, and the a-priori path's checker
+(``dsd_input_apri_checker``) in ``input_apri`` as well. Together they hold
+these invariants.
+
+* Groups, samples and a-priori records stay valid and unchanged until they are
+  taken, unless a flush discards them. None is offered during a flush or while
+  the input buffer is idle. The done report lasts one cycle and never follows a
+  flush.
+* The channel FIFO is written only with room and only by a running job that is
+  not rejected, and read only when it holds a beat. It is empty when a job is
+  accepted, after every job and flush, and while idle. The a-priori FIFO is
+  empty after a flush.
+* A finished job has sent exactly SYM_COUNT × PRB_COUNT × 3 groups with four
+  REs each and the last flag on its final group, and a rejected job sends
+  none. Records carry the job's NR, with zeros past antenna 3 at NR = 4, and at
+  NR = 8 an RE is written only with its second beat.
+* A start beat is judged against SEQ by the rules of the interface chapter
+  ("Input packets and jobs"). A stale packet is counted only by a running job
+  outside a flush and a drop, and its start beat leaves the holding register.
+  Both streams stop owing beats 2 cycles after a framing error or an NR
+  mismatch and within 4 cycles of a time-out.
+* The input is released after a failed status write only between jobs, with
+  every intake idle. The held beats go, every stream keeps READY high while
+  the drop lasts, and no dropped beat is written or counted.
+* The time-out holds in cycles with READY low on every stream that owes beats
+  and on dropped beats within the drain allowance. The allowance never pays
+  for a taken beat, drops by one for each dropped beat, and grows only in the
+  cycle after a job's input ends.
+* The channel READY is low for any beat past the channel lead of the
+  interface chapter, and high within the lead whenever the holding register is
+  empty or places its beat in that cycle.
 
 Fuzz test
 ---------

@@ -697,9 +697,9 @@ with priors and towards the stage-1 bit otherwise (a zero Δ fits either).
 Plain results keep the stage-1 sign and the magnitude of their Δ, and every
 byte of every job must lie within the clip that Lmax and LLR_SCALE set. The
 LLR unit's own checker makes the same sign and clip checks on the unit's ports
-(design chapter, "Result and LLR unit"). A new input buffer checker bounds the
-held a-priori beats by 516 and checks that every RE of an iterative job takes
-exactly one record, in order and of its own job slot.
+(design chapter, "Result and LLR unit"). The a-priori intake's checker bounds the
+held a-priori beats by 516, and the rotation's checker checks that every RE of
+an iterative job takes exactly one record, in order and of its own job slot.
 
 ====================== ===========================================================================
 Test                   What it checks

@@ -1,8 +1,10 @@
 // LLR unit
 //
 // The engines' results and the dispatcher's erasures meet in one round-robin
-// arbiter that takes one record per cycle. Four pipeline stages follow: the
-// chosen record is registered, the extrinsic value L_E = L_D - L_A of an
+// arbiter that takes one record per cycle. Its grants are registered: each
+// ready is a flop set from the previous cycle's requests, and a skid register
+// in front of stage 0 holds a record that stage 0 cannot take at once. Four
+// pipeline stages follow: the chosen record is registered, the extrinsic value L_E = L_D - L_A of an
 // iterative result is formed and clipped to the job's Lmax (a plain result
 // passes its magnitude through), every magnitude is multiplied by the job's
 // LLR scale and rounded, and the products are cut to 7 bits and signed. Only
@@ -86,14 +88,20 @@ module dsd_llr
     logic [MAX_LAYERS-1:0][BITS_MAX-1:0][PRODUCT_W-1:0] rounded;
   } product_t;
 
-  logic                                         active_q;
-
   // Arbitration
   logic          [REQUESTERS-1:0]               request;
+  logic          [REQUESTERS-1:0]               ready_q;
+  logic          [REQUESTERS-1:0]               taken;
+  logic          [REQUESTERS-1:0]               waiting;
   logic          [REQUESTERS-1:0]               grant;
   logic          [REQUESTERS-1:0]               grant_mask_q;
   logic                                         accept;
+  logic                                         room;
   pick_t                                        pick;
+
+  // Skid register
+  logic                                         skid_valid_q;
+  pick_t                                        skid_q;
 
   // Pipeline
   logic                                         valid_p0;
@@ -169,15 +177,6 @@ module dsd_llr
     return total;
   endfunction
 
-  // Held low in reset so that every ready starts low
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
   // Stage handshakes
   assign out_accept = valid_p3 & rob_llr_ready & !jp_flush;
   assign free_p3 = !valid_p3 | out_accept;
@@ -188,19 +187,36 @@ module dsd_llr
   assign load_p1 = valid_p0 & free_p1;
   assign free_p0 = !valid_p0 | load_p1;
 
-  // Arbitration; a flush takes and drops everything offered
+  // Transfer
+  // A record moves when its valid meets the registered ready. A grant is only
+  // made while the skid register will be empty in the granted cycle, so a
+  // transfer always has a place even if stage 0 stalls.
   assign request = {disp_llr_erase_valid, eng_llr_valid};
-  assign grant = round_robin_pick(request, grant_mask_q);
-  assign accept = active_q & !jp_flush & free_p0 & (|request);
+  assign taken = request & ready_q & {REQUESTERS{!jp_flush}};
+  assign accept = |taken;
 
-  assign llr_eng_ready = jp_flush ? {NUM_ENGINES{active_q}} :
-                         (grant[NUM_ENGINES-1:0] & {NUM_ENGINES{accept}});
-  assign llr_disp_erase_ready = jp_flush ? active_q : (grant[ERASE_REQUEST] & accept);
+  assign llr_eng_ready = ready_q[NUM_ENGINES-1:0];
+  assign llr_disp_erase_ready = ready_q[ERASE_REQUEST];
+
+  // Next cycle's grant
+  // A request taken now is not granted again while another one waits,
+  // because its valid for the next cycle is not known yet. With no other
+  // request it keeps its grant, so a lone requester can still send one
+  // record per cycle, and an unused grant costs nothing.
+  assign waiting = request & ~taken;
+  assign room = free_p0 | !(skid_valid_q | accept);
+
+  always_comb begin
+    grant = '0;
+    if (!jp_flush && room) begin
+      grant = (waiting != '0) ? round_robin_pick(waiting, grant_mask_q) : taken;
+    end
+  end
 
   always_comb begin
     pick = '0;
     for (int i = 0; i < NUM_ENGINES; i++) begin
-      if (grant[i]) begin
+      if (ready_q[i]) begin
         pick.tag       = pick.tag | eng_llr_result[i].tag;
         pick.slot      = pick.slot | eng_llr_result[i].slot;
         pick.nt        = pick.nt | eng_llr_result[i].nt;
@@ -213,7 +229,7 @@ module dsd_llr
         pick.missing   = pick.missing | eng_llr_result[i].missing;
       end
     end
-    if (grant[ERASE_REQUEST]) begin
+    if (ready_q[ERASE_REQUEST]) begin
       pick.erase = 1'b1;
       pick.tag   = pick.tag | disp_llr_erase.tag;
       pick.slot  = pick.slot | disp_llr_erase.slot;
@@ -222,23 +238,28 @@ module dsd_llr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ready_q      <= '0;
       grant_mask_q <= '0;
+      skid_valid_q <= 1'b0;
       valid_p0     <= 1'b0;
       valid_p1     <= 1'b0;
       valid_p2     <= 1'b0;
       valid_p3     <= 1'b0;
     end else begin
-      if (accept) begin
+      ready_q <= grant;
+      if (grant != '0) begin
         grant_mask_q <= mask_above(grant);
       end
       if (jp_flush) begin
-        valid_p0 <= 1'b0;
-        valid_p1 <= 1'b0;
-        valid_p2 <= 1'b0;
-        valid_p3 <= 1'b0;
+        skid_valid_q <= 1'b0;
+        valid_p0     <= 1'b0;
+        valid_p1     <= 1'b0;
+        valid_p2     <= 1'b0;
+        valid_p3     <= 1'b0;
       end else begin
+        skid_valid_q <= !free_p0 & (skid_valid_q | accept);
         if (free_p0) begin
-          valid_p0 <= accept;
+          valid_p0 <= skid_valid_q | accept;
         end
         if (free_p1) begin
           valid_p1 <= valid_p0;
@@ -253,10 +274,15 @@ module dsd_llr
     end
   end
 
-  // Stage 0, chosen record
+  // Skid register and stage 0, chosen record
+  // The skid register is empty whenever a record is taken, so it can load
+  // every record taken. Stage 0 takes the skid register first to keep order.
   always_ff @(posedge clk) begin
     if (accept) begin
-      pick_p0 <= pick;
+      skid_q <= pick;
+    end
+    if (free_p0 && (skid_valid_q || accept)) begin
+      pick_p0 <= skid_valid_q ? skid_q : pick;
     end
   end
 
@@ -395,15 +421,13 @@ module dsd_llr
 
   assign llr_rob_valid  = valid_p3 & !jp_flush;
   assign llr_rob_result = out_p3;
-  assign llr_idle       = !valid_p0 & !valid_p1 & !valid_p2 & !valid_p3;
+  assign llr_idle       = !skid_valid_q & !valid_p0 & !valid_p1 & !valid_p2 & !valid_p3;
 
   // Health events
-  // Results that a flush takes are dropped and not reported, so at most one
-  // result a cycle reaches the counters.
   always_comb begin
     pick_stats = '0;
     for (int i = 0; i < NUM_ENGINES; i++) begin
-      if (grant[i]) begin
+      if (ready_q[i]) begin
         pick_stats.s1_cap_hit = pick_stats.s1_cap_hit | eng_llr_result[i].s1_cap_hit;
         pick_stats.s2_cap_hit = pick_stats.s2_cap_hit | eng_llr_result[i].s2_cap_hit;
         pick_stats.counter_beat_ml = pick_stats.counter_beat_ml | eng_llr_result[i].counter_beat_ml;
@@ -420,11 +444,11 @@ module dsd_llr
       llr_health_iterative    <= 1'b0;
       llr_health_saturations  <= '0;
     end else begin
-      llr_health_result_valid <= accept & ~grant[ERASE_REQUEST];
+      llr_health_result_valid <= accept & !taken[ERASE_REQUEST];
       if (accept) begin
         llr_health_result <= pick_stats;
       end
-      llr_health_iterative   <= accept & ~grant[ERASE_REQUEST] & pick.iterative;
+      llr_health_iterative   <= accept & !taken[ERASE_REQUEST] & pick.iterative;
       llr_health_saturations <= out_accept ? count_ones(saturated_p3) : '0;
     end
   end

@@ -23,7 +23,9 @@ module dsd_llr_checker
     input logic                            llr_health_result_valid,
     input result_stats_t                   llr_health_result,
     input logic                            llr_health_iterative,
-    input logic          [            5:0] llr_health_saturations
+    input logic          [            5:0] llr_health_saturations,
+    input logic                            skid_valid,
+    input logic          [            3:0] stage_valid
 );
 
   // A result whose bytes carry the stage-1 sign (plain, or iterative with
@@ -163,6 +165,51 @@ module dsd_llr_checker
       {erase_handshake, engine_handshake}
   ))
   else $error("dsd_llr: more than one record taken in a cycle");
+
+  // Registered grants, one record at most per cycle
+  logic [NUM_ENGINES:0] ready_all;
+  logic [NUM_ENGINES:0] request_all;
+
+  assign ready_all   = {llr_disp_erase_ready, llr_eng_ready};
+  assign request_all = {disp_llr_erase_valid, eng_llr_valid};
+
+  assert_ready_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) !jp_flush |-> $onehot0(ready_all))
+  else $error("dsd_llr: more than one ready high");
+
+  assert_ready_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_all != '0 |-> $past(!jp_flush) && (ready_all & ~$past(request_all)) == '0)
+  else $error("dsd_llr: ready given to a requester that did not ask in the cycle before");
+
+  assert_skid_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !jp_flush && (engine_handshake != '0 || erase_handshake) |-> !skid_valid)
+  else $error("dsd_llr: record taken while the skid register is full");
+
+  // Records in the unit, counted at its ports against its valid flags. A
+  // flush empties the unit.
+  int held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held <= 0;
+    end else if (jp_flush) begin
+      held <= 0;
+    end else begin
+      held <= held + int'(engine_handshake != '0 || erase_handshake) - int'(out_handshake);
+    end
+  end
+
+  assert_none_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held == $countones({skid_valid, stage_valid}))
+  else
+    $error(
+        "dsd_llr: %0d records taken and not left, %0d held",
+        held,
+        $countones({skid_valid, stage_valid})
+    );
 
   assert_flush_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) jp_flush |-> !llr_rob_valid)
@@ -394,5 +441,7 @@ bind dsd_llr dsd_llr_checker #(
     .llr_health_result_valid(llr_health_result_valid),
     .llr_health_result      (llr_health_result),
     .llr_health_iterative   (llr_health_iterative),
-    .llr_health_saturations (llr_health_saturations)
+    .llr_health_saturations (llr_health_saturations),
+    .skid_valid             (skid_valid_q),
+    .stage_valid            ({valid_p3, valid_p2, valid_p1, valid_p0})
 );

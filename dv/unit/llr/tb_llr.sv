@@ -106,6 +106,7 @@ module tb_llr;
 
   // Flush control
   bit                  flush_request;
+  bit                  flush_next;
   int                  flush_cycles;
   int                  flush_min;
   int                  flushes_done;
@@ -466,28 +467,37 @@ module tb_llr;
       result_events += int'(llr_health_result_valid);
       iterative_events += int'(llr_health_iterative);
       result_event_due = 1'b0;
+      flush_next = jp_flush;
 
       if (jp_flush) begin
-        // Flush: take and drop every offer, send nothing, go idle
+        // Flush: the sources have withdrawn their offers, nothing is sent,
+        // and the unit goes idle
         if (llr_rob_valid) begin
           fail("output during a flush");
         end
-        if (llr_eng_ready != '1 || !llr_disp_erase_ready) begin
-          fail("offers not taken during a flush");
+        if ((eng_llr_valid & llr_eng_ready) != '0 ||
+            (disp_llr_erase_valid && llr_disp_erase_ready)) begin
+          fail("record taken during a flush");
         end
         expected_out.delete();
         expected_saturations.delete();
         out_waiting  = 1'b0;
+        for (int i = 0; i < REQUESTERS; i++) begin
+          skips[i] = 0;
+        end
         flush_cycles = flush_cycles + 1;
         if (!llr_idle && flush_cycles > FLUSH_IDLE_LIMIT) begin
           fail("not idle after a flush");
         end
         if (llr_idle && flush_cycles >= flush_min) begin
           jp_flush <= 1'b0;
+          flush_next = 1'b0;
           flushes_done++;
         end
       end else begin
-        // Fairness: a waiting requester is taken within REQUESTERS grants
+        // Fairness: a waiting requester is taken within REQUESTERS + 1
+        // handshakes, one more than the other requesters because a new request
+        // is only granted from the next cycle
         if ((eng_llr_valid & llr_eng_ready) != '0 ||
             (disp_llr_erase_valid && llr_disp_erase_ready)) begin
           for (int i = 0; i < REQUESTERS; i++) begin
@@ -499,7 +509,7 @@ module tb_llr;
               skips[i] = 0;
             end else begin
               skips[i]++;
-              if (skips[i] >= REQUESTERS) begin
+              if (skips[i] > REQUESTERS) begin
                 fail($sformatf("requester %0d passed over %0d times", i, skips[i]));
               end
             end
@@ -581,15 +591,19 @@ module tb_llr;
 
         if (flush_request) begin
           jp_flush <= 1'b1;
+          flush_next = 1'b1;
           flush_request = 1'b0;
           flush_cycles  = 0;
           flush_min     = random_range(10, 1);
         end
       end
 
-      // Engines hold an offer until it is taken
+      // Engines hold an offer until it is taken, and like the engines and the
+      // dispatcher's erasure queue drop it for a flush
       for (int e = 0; e < NUM_ENGINES; e++) begin
-        if (!eng_llr_valid[e] || llr_eng_ready[e]) begin
+        if (flush_next) begin
+          eng_llr_valid[e] <= 1'b0;
+        end else if (!eng_llr_valid[e] || llr_eng_ready[e]) begin
           if (sources_on && random_range(99) < engine_percent) begin
             eng_llr_valid[e]  <= 1'b1;
             eng_llr_result[e] <= random_result();
@@ -598,7 +612,9 @@ module tb_llr;
           end
         end
       end
-      if (!disp_llr_erase_valid || llr_disp_erase_ready) begin
+      if (flush_next) begin
+        disp_llr_erase_valid <= 1'b0;
+      end else if (!disp_llr_erase_valid || llr_disp_erase_ready) begin
         if (sources_on && random_range(99) < erase_percent) begin
           disp_llr_erase_valid <= 1'b1;
           disp_llr_erase       <= random_erasure();

@@ -40,8 +40,10 @@ Handshakes
 ----------
 
 Every record moves on a valid/ready pair. Once valid is high, it stays high
-with the record unchanged until ready is seen, and ready may depend on valid.
-No unit drops a record while its consumer stalls.
+with the record unchanged until ready is seen or a flush withdraws it. Ready
+may depend on valid, apart from the LLR unit's readies towards the engines
+and the dispatcher, which are flops (see "LLR unit"). No unit drops a record
+while its consumer stalls.
 
 Job table
 ---------
@@ -531,6 +533,67 @@ An extended run ends in the park register instead of the result register, and
 the record leaves on ``eng_cls_park_*`` under the usual handshake rules. A
 resume enters every level of the parked path and visits the parked point there,
 without a radius test and without a sibling, and then runs stage 2.
+
+LLR unit
+--------
+
+The LLR unit takes one record per cycle from 17 requesters, the 16 engines'
+result registers (``eng_llr_*``) and the dispatcher's erasure queue
+(``disp_llr_erase_*``), which is the last in the round robin. Its readies
+``llr_eng_ready`` and ``llr_disp_erase_ready`` come straight from flops, so
+no path runs from an input port of the unit to them. An engine's decision to
+load its result register, which needs the ready, therefore starts from a
+flop of the LLR unit and not from the other engines' valids.
+
+In each cycle the round robin picks from this cycle's requests which ready to
+set for the next cycle. A record moves when its valid meets its ready. A
+request that moves in a cycle is left out of that cycle's pick while another
+request waits, because the unit cannot know yet whether the source will have
+another record. When no other request waits, the source keeps its ready, so
+a single engine or the erasure queue can still send one record per cycle. A
+ready that meets no valid costs nothing.
+
+A skid register in front of stage 0 takes a record that moves while stage 0
+is stalled. A ready is only set when the skid register will be empty in the
+next cycle, which the unit knows from its stage flags and ``rob_llr_ready``
+in the current cycle. Every record that moves therefore has a place. Stage 0
+takes the skid register's record before a new one, which keeps the order.
+While stage 0 drains, records go straight into it, one per cycle. After a
+stall, stage 0 takes the skid register's record in the cycle in which the
+unit sets no ready, so stage 0 still loads in every cycle.
+
+================ ====== =====================================================
+Register         Bits   Meaning
+================ ====== =====================================================
+``ready_q``      17     readies of the engines and the erasure queue, at most
+                        one set
+``grant_mask_q`` 17     requesters above the last grant, searched first
+``skid_valid_q`` 1      the skid register holds a record
+``skid_q``       1,177  the record, as stage 0 holds it (``pick_t``)
+================ ====== =====================================================
+
+As an example, an engine whose result register is loaded at edge n offers
+from cycle n. With no other request, its ready is set at edge n + 1, the
+record moves in cycle n + 1, and it is in stage 0 after edge n + 2. The
+engine can load its next result at edge n + 2, and because it keeps its ready,
+that record moves in cycle n + 2.
+
+Both sources withdraw their offers in a flush. The engine gates
+``eng_llr_valid`` with ``jp_flush`` and clears its result register, and the
+dispatcher gates ``disp_llr_erase_valid`` and clears its erasure queue. The
+unit takes nothing during a flush, sets no ready for the cycle after it, and
+clears the skid register and its stages. A ready set before the flush can
+still be high in the flush's first cycle, where it meets no valid.
+
+Static timing of the netlist that ``make synth-unit UNIT=dsd_llr`` writes
+finds no path from an input port to either ready. A ready leaves its flop
+through buffers only, because the same flop selects the record.
+
+The bound checker ``dsd_llr_checker`` asserts that at most one ready is high
+outside a flush, that a ready is only set for a requester that asked in the
+cycle before, that no record moves while the skid register is full, and that
+the records held in the skid register and the stages equal those taken and
+not yet left.
 
 Classification
 --------------
@@ -1072,10 +1135,9 @@ which only the bound checkers read. Plain jobs keep their clipped Δ, so their
 values do not change in the wider field, and their ``best_label`` is the
 stage-1 label.
 
-The LLR unit has four stages behind its arbiter instead of three, and every
-record passes all four, so the unit still takes one record per cycle and a
-result's bytes leave one cycle later than before. The new stage forms the
-extrinsic value of each lane of an iterative result. With s = +1 for a
+The LLR unit has four stages behind its skid register, and every record
+passes all four, so the unit still takes one record per cycle. The new stage
+forms the extrinsic value of each lane of an iterative result. With s = +1 for a
 stage-1 bit of 0 and -1 for a bit of 1, L_D = s · Δ, and L_A is the lane of
 ``apri`` with its sign (sign 1 favours bit 1, so L_A is then negative). The
 stage subtracts L_E = L_D - L_A as a 19-bit signed value and clips it to ±Lmax
@@ -1102,11 +1164,11 @@ and L_A = +5, L_D = +10 and L_E = +5, which also rounds to 0, and the byte is
 byte is +9.
 
 The new stage holds 625 flops, and the chosen record grows by the 512 bits
-of ``apri`` and the wider Δ, so ``make synth-unit UNIT=dsd_llr`` gives the
-unit 29,966 cells with 2,670 registers (15,790 and 1,418 before) and an area of
-4,178 µm² (2,249 before). It meets the 320 MHz clock with a setup slack of
-+195 ps at the slow corner before layout, on a path from ``jp_cfg`` into the
-new stage, and +623 ps between registers. Hold slack is +22 ps at the fast
+of ``apri`` and the wider Δ. ``make synth-unit UNIT=dsd_llr`` gives the unit
+33,318 cells with 3,864 registers (1,177 of them in the skid register) and an
+area of 4,761 µm². It meets the 320 MHz clock with a setup slack of +529.4 ps
+at the slow corner before layout, on a path from ``jp_cfg`` into the new
+stage, and +632.7 ps between registers. Hold slack is +23.0 ps at the fast
 corner before hold repair.
 
 The unit raises ``llr_health_iterative`` together with

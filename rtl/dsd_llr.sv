@@ -1,16 +1,16 @@
 // LLR unit
 //
 // The engines' results and the dispatcher's erasures meet in one round-robin
-// arbiter that takes one record per cycle. Its grants are registered: each
-// ready is a flop set from the previous cycle's requests, and a skid register
-// in front of stage 0 holds a record that stage 0 cannot take at once. Four
-// pipeline stages follow: the chosen record is registered, the extrinsic value L_E = L_D - L_A of an
-// iterative result is formed and clipped to the job's Lmax (a plain result
-// passes its magnitude through), every magnitude is multiplied by the job's
-// LLR scale and rounded, and the products are cut to 7 bits and signed. Only
-// levels below the result's ns carry bytes, so the interferer levels of an
-// interference job stay zero. Erasures pass through the same stages and leave
-// as zeros.
+// arbiter that takes one record per cycle. Its readies are flops, each set
+// from the previous cycle's requests, and a skid register in front of stage 0
+// holds a record that stage 0 cannot take at once. Four pipeline stages
+// follow: the chosen record is registered, the extrinsic value L_E = L_D - L_A
+// of an iterative result is formed and clipped to the job's Lmax (a plain
+// result passes its magnitude through), every magnitude is multiplied by the
+// job's LLR scale and rounded, and the products are cut to 7 bits and signed.
+// Only levels below the result's ns carry bytes, so the interferer levels of
+// an interference job stay zero. Erasures pass through the same stages and
+// leave as zeros.
 // The health counters get the statistics of every engine result taken and the
 // saturation count of every RE that leaves, each one cycle after its handshake.
 module dsd_llr

@@ -742,7 +742,7 @@ I_A   I_E, block   I_E, floating point   sign BER of L_D,    sign BER, floating 
 0.8   0.9886       0.9916                6.94e-4             5.2e-4
 ===== ============ ===================== =================== =========================
 
-``target_slot_apri`` took 158,533 cycles against 160,000 in ``make test``.
+``target_slot_apri`` took 158,558 cycles against 160,000 in ``make test``.
 ``apri_meet`` passes at every offset from -2 to +2 (``make test``, seed 1).
 
 The a-priori meeting row "CTRL.ABORT in the cycle an a-priori start beat is
@@ -998,7 +998,7 @@ targets at NR = 8 gave these figures.
 =========================== ============================================== =======================
 Figure                      Value                                          Make target
 =========================== ============================================== =======================
-slot at NR = 8              157,707 cycles against 160,000                 ``make test``
+slot at NR = 8              157,710 cycles against 160,000                 ``make test``
                                                                            (``target_slot_nr8``)
 sign BER of 8x4 16-QAM      0.010156 against 0.010144 for exhaustive ML,   ``make test``
                             ratio 1.0012 against 1.25, no RE erased        (``target_ber_nr8``)

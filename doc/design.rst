@@ -491,8 +491,9 @@ leaf. If not, the next pass withdraws it and climbs from the leaf level up, as
 if it had waited. On the slot test with a-priori packets, 261,063 guesses
 were kept (193,370 own siblings and 67,693 climbs) and 129,704 withdrawn, one of
 them a climb above a failing node whose sibling's bound lay below its own, and
-the slot took 158,558 cycles, against 390,767 wait passes and 174,951 cycles
-when every such node waited (``make test``, ``target_slot_apri``).
+the slot took 158,558 cycles (``make test``, ``target_slot_apri``). When every
+such node waited, 390,767 wait passes made the slot 174,951 cycles, measured
+before the LLR unit's readies were registered.
 
 The second lane gives a node its a-priori alternative. When a counter path, or
 the start path of a task with priors, enters a desired level, stage 3 forms the

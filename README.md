@@ -211,13 +211,13 @@ hold.
 | result | target | measured | make target |
 |---|---|---|---|
 | full 273-PRB slot, four 64-QAM layers, cap 60, sink stalling 10 %, at the 10⁻² BER SNR | 160,000 cycles | 157,694 cycles | `make test` (`target_slot`) |
-| the same slot driven towards the cap (37,907 of 38,038 detected REs at the cap, mean 59.98 visits) | 160,000 cycles | 157,699 cycles | `make test` (`target_slot_cap`) |
-| the same slot with a-priori packets (priors of mean 2 LLR, mean 59.03 visits) | 160,000 cycles | 158,533 cycles | `make test` (`target_slot_apri`) |
+| the same slot driven towards the cap (37,907 of 38,038 detected REs at the cap, mean 59.98 visits) | 160,000 cycles | 157,701 cycles | `make test` (`target_slot_cap`) |
+| the same slot with a-priori packets (priors of mean 2 LLR, mean 59.03 visits) | 160,000 cycles | 158,558 cycles | `make test` (`target_slot_apri`) |
 | sign BER on 20,160 REs of 4x4 16-QAM at 18.89 dB, defaults T1 = 20, b = [4 4 4 4], against exhaustive max-log ML (9.741e-3) | at most 1.25 times | 1.2425 times (1.2103e-2) | `make test` (`target_ber`) |
 | the same REs at T1 = 40, b = [2 2 2 2] (cap 60, not the default setting) | at most 1.25 times | 1.0169 times (9.905e-3) | `make test` (`target_ber_t40`) |
 | classifier decisions (N = 16, VBIAS = 6, NS = NI = 2, desired 16-QAM, interferers QPSK or 16-QAM, 16 to 19 dB, 1,096 groups) equal to the floating-point extended-alphabet ML vote | at least 99 % | 99.54 % (1,091 groups) | `make test` (`target_classifier`) |
 | one 273-PRB symbol in interference mode, NS = NI = 2, T1 = 20, b = [4 4 4 4] (3,276 REs, cap 32) | none promised | 13,546 cycles | `make test` (`target_intf_symbol`) |
-| the full slot at eight receive antennas (8x4 channels, the same load and stall) | 160,000 cycles | 157,707 cycles | `make test` (`target_slot_nr8`) |
+| the full slot at eight receive antennas (8x4 channels, the same load and stall) | 160,000 cycles | 157,710 cycles | `make test` (`target_slot_nr8`) |
 | sign BER on 20,160 REs of 8x4 16-QAM at 12.64 dB, defaults, against exhaustive max-log ML (1.0144e-2) | at most 1.25 times | 1.0012 times (1.0156e-2) | `make test` (`target_ber_nr8`) |
 | classifier decisions at eight receive antennas, the settings of `target_classifier` | none promised | 100 % (1,096 of 1,096 groups) | `make test` (`target_classifier_nr8`) |
 | a 14-symbol, 273-PRB job at eight receive antennas (95,550 channel and 91,728 sample beats), every RE against the model | pass | 45,864 REs bit for bit, 183,766 cycles | `make test` (`nr8_long`) |
@@ -237,7 +237,7 @@ hold.
 | input buffer alone: cells, setup slack, hold slack | met | 34,751 cells, +116.2 ps, +7.0 ps (eight receive antennas, SYNTH_THREADS=3) | `make synth-unit UNIT=dsd_input_buf` |
 | rotation alone: cells, setup slack, hold slack | met | 86,334 cells, +88.9 ps, +22.3 ps | `make synth-unit UNIT=dsd_rotate` |
 | dispatcher alone: cells, setup slack, hold slack | met | 16,927 cells, +143.8 ps, +23.0 ps | `make synth-unit UNIT=dsd_dispatch` |
-| LLR unit alone: cells, setup slack, hold slack | met | 29,966 cells, +195.3 ps, +22.2 ps | `make synth-unit UNIT=dsd_llr` |
+| LLR unit alone: cells, setup slack, hold slack | met | 33,318 cells, +529.4 ps, +23.0 ps | `make synth-unit UNIT=dsd_llr` |
 | health counters alone: cells, setup slack, hold slack | met | 7,794 cells, +163.0 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,365,128 cells, −314.8 ps (missed, inside an engine; −6.0 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair (SYNTH_THREADS=2) | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist with the eight-antenna input (170 s) | `make gls` |
@@ -340,7 +340,7 @@ requirements aim at. The run before the eight-antenna tests, targets and
   cap + 2 slots. On the engine test's iterative tasks (seed 1, priors drawn at
   random and against the channel as well as with it) 2,023 of 59,184 issue
   slots were withdrawn guesses (`make test`, `engine`). The slot with a-priori
-  packets withdrew 129,704 guesses and meets its 160,000 cycles by 1,467
+  packets withdrew 129,704 guesses and meets its 160,000 cycles by 1,442
   (`target_slot_apri`). Skipping the bound for a failing node whose own bound
   has reached the radius is not exact, because bounds can fall along the
   child order (detection chapter, "Order and value"): on the slot test one

@@ -37,7 +37,7 @@ pnr_dir = $(PNR_BUILD)/$(call unit_folder,$(1))
 pnr_results = $(call pnr_dir,$(1))/flow/results/asap7/$(call unit_module,$(1))/base
 MODULE = $(call unit_module,$(UNIT))
 
-.PHONY: pnr pnr-eq pnr-unit pnr-synth pnr-layout pnr-eq-unit pnr-report
+.PHONY: pnr pnr-eq pnr-unit pnr-synth pnr-ports pnr-layout pnr-eq-unit pnr-report
 
 # Every unit in turn, each to the end, then the report. A unit that fails is
 # left for the report, which then fails.
@@ -72,6 +72,21 @@ pnr-synth: SYNTH_STAGES = $(call pnr_dir,$(UNIT))/synth/stages
 pnr-synth: SYNTH_PARAMS = $(call unit_params,$(UNIT))
 pnr-synth:
 	$(call synth_run,$(MODULE),$(RTL_LIST),$(call unit_sdc,$(MODULE)),$(call pnr_dir,$(UNIT))/synth)
+
+# Worst delays at each port of the synthesized netlist, at both corners with
+# no external delay, which the port budgets of syn/pnr/budgets.tcl are set from
+pnr-ports:
+	@test -n "$(UNIT)" || { echo "pnr-ports needs UNIT=<module>"; exit 1; }
+	@test -f $(call pnr_dir,$(UNIT))/synth/$(MODULE).v || \
+	  { echo "pnr-ports: no netlist, run make pnr-synth UNIT=$(UNIT)"; exit 1; }
+	@PORT_TOP=$(MODULE) PORT_NETLIST=$(call pnr_dir,$(UNIT))/synth/$(MODULE).v \
+	  PORT_SLOW_LIBS="$(SYNTH_SLOW_LIBS) $(SYNTH_MACRO_LIBS)" \
+	  PORT_FAST_LIBS="$(SYNTH_FAST_LIBS) $(SYNTH_MACRO_LIBS)" \
+	  $(STA) -no_init -no_splash -exit syn/pnr/port_paths.tcl > $(call pnr_dir,$(UNIT))/synth/ports.log 2>&1; \
+	grep -v '^Warning' $(call pnr_dir,$(UNIT))/synth/ports.log > $(call pnr_dir,$(UNIT))/synth/ports.txt; \
+	grep -q '^# through' $(call pnr_dir,$(UNIT))/synth/ports.txt || \
+	  { grep -E '^Error' $(call pnr_dir,$(UNIT))/synth/ports.log | head -5; echo "pnr-ports: no figures"; exit 1; }
+	@cat $(call pnr_dir,$(UNIT))/synth/ports.txt
 
 # The stock flow on the synthesized netlist; its own targets redo every stage
 pnr-layout:

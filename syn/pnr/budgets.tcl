@@ -51,6 +51,7 @@ foreach {signal launch} {
   llr_health_saturations       600
   cls_disp_decision            600
   cls_disp_decision_valid      600
+  rob_llr_ready                600
   rob_pack_release             900
 } {
   # Flops at the driver and long paths at the receiver. The job
@@ -62,15 +63,15 @@ foreach {signal launch} {
   eng_disp_ready               1000
   eng_llr_valid                1000
   eng_cls_park_valid           1000
-  rot_inbuf_apri_ready         1000
   disp_llr_erase_valid         1100
   inbuf_qr_valid               1100
+  jp_inbuf_drop                1000
 } {
-  # jp_flush reaches these through the driver
+  # jp_flush reaches these through the driver, and regs_jp_enable reaches
+  # jp_inbuf_drop, which in turn reaches the stream readies of the block
   dict set budget_launch $signal $launch
 }
 foreach {signal launch} {
-  inbuf_rot_apri_valid         1650
   inbuf_rot_apri               1800
   inbuf_health_apri_clamped    1800
   inbuf_health_apri_dropped    1800
@@ -85,6 +86,17 @@ foreach {signal launch} {
   {dsd_qr_filter base}         900
 } {
   # Outputs from logic after the flops, taken straight into flops
+  dict set budget_launch $signal $launch
+}
+foreach {signal launch} {
+  inbuf_rot_valid              950
+  inbuf_rot_apri_valid         1300
+  rot_inbuf_apri_ready         1325
+  rot_inbuf_ready              1675
+} {
+  # The rotation takes a sample and its a-priori record together, so each
+  # of its two readies follows the other stream's valid within the cycle.
+  # Both valids leave room for jp_flush through the input buffer.
   dict set budget_launch $signal $launch
 }
 foreach {signal launch} {
@@ -119,8 +131,14 @@ foreach {signal launch} {
 }
 
 # Budgets of every port but the clock and the reset, by bus
-set budget_design [current_design]
-catch {set budget_design [get_name $budget_design]}
+# The flow names the design. Otherwise OpenSTA's current_design gives the
+# name and the synthesis tool's an object.
+if {[info exists ::env(DESIGN_NAME)]} {
+  set budget_design $::env(DESIGN_NAME)
+} else {
+  set budget_design [current_design]
+  catch {set budget_design [get_name $budget_design]}
+}
 set budget_ports [dict create]
 foreach port [all_inputs -no_clocks] {
   dict lappend budget_ports [list in [regsub {\[\d+\]$} [get_full_name $port] {}]] $port

@@ -1,17 +1,16 @@
-# Port budgets of the unit layouts, sourced after the clock is made
-#
+# Port budgets of the unit layouts, sourced by the unit and layout SDCs
+
 # Every signal between two layouts has a launch figure D, the time from its
 # launching flop to the driver's port, and a capture figure R, the time from
-# the receiver's port to its capturing flop. With the wire allowance W between
-# the two layouts they fill the window, D + W + R = period - setup margin. The
-# driver's port gets an output delay of W + R and the receiver's an input
-# delay of D + W. A signal that passes through a layout on its way adds that
-# layout's time to the D of the signal it leaves by and to the R of the signal
-# it enters by, so a chain of layouts still fits one window.
-#
-# The table holds D. R is what the window leaves. A signal that is not listed
-# gets half of the window less W on each side.
-
+# the receiver's port to its capturing flop. With the wire allowance W they
+# fill the window, D + W + R = period - setup margin. The driver's port gets
+# an output delay of W + R and the receiver's an input delay of D + W. A
+# signal that passes through a layout adds that layout's time to the D of
+# the signal it leaves by and to the R of the one it enters by, so a chain of
+# layouts still fits one window. The table holds D, R is what the window
+# leaves, and a signal that is not listed gets half of the window less W on
+# each side. W is an allowance only, because no layout holds the wires
+# between the units.
 set budget_wire 225
 set budget_window [expr {$clk_period - $clk_setup_margin}]
 set budget_default [expr {($budget_window - $budget_wire) / 2}]
@@ -54,7 +53,7 @@ foreach {signal launch} {
   rob_llr_ready                600
   rob_pack_release             900
 } {
-  # Flops at the driver and long paths at the receiver. The job
+  # Short paths at the driver and long ones at the receiver. The job
   # configuration and flush reach every unit, and the QR frame counter every
   # frame. advance also passes the QR unit's own gates.
   dict set budget_launch $signal $launch
@@ -85,7 +84,7 @@ foreach {signal launch} {
   {dsd_qr_update filter_base}  900
   {dsd_qr_filter base}         900
 } {
-  # Outputs from logic after the flops, taken straight into flops
+  # Outputs from logic after the flops, into short paths at the receiver
   dict set budget_launch $signal $launch
 }
 foreach {signal launch} {
@@ -130,9 +129,9 @@ foreach {signal launch} {
   dict set budget_launch $signal $launch
 }
 
-# Budgets of every port but the clock and the reset, by bus
-# The flow names the design. Otherwise OpenSTA's current_design gives the
-# name and the synthesis tool's an object.
+# Budgets of every port but the clock and the reset, by bus. The flow names
+# the design. Otherwise OpenSTA's current_design gives the name and the
+# synthesis tool's an object.
 if {[info exists ::env(DESIGN_NAME)]} {
   set budget_design $::env(DESIGN_NAME)
 } else {
@@ -148,6 +147,7 @@ foreach port [all_outputs] {
 }
 dict for {key ports} $budget_ports {
   lassign $key direction name
+  # The reset keeps the treatment that each SDC gives it
   if {$name eq "rst_n"} {
     continue
   }

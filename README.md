@@ -142,65 +142,90 @@ point of the BER target is found by `dv/gen/snr_search.py` and kept in
 
 ## Layout
 
-The whole design has about 2.25 M cells, past the 40,000 cells that the
+The whole design has about 2.37 M cells, past the 40,000 cells that the
 requirements let a layout take whole, so `make pnr` lays out the design unit by
 unit from one `syn/pnr/config.mk` and one `syn/pnr/dsd_pnr.sdc`. Units under
 40,000 cells are laid out whole. The QR unit is laid out as its frames
 (`dsd_qr_scale`, `dsd_qr_gram`, and `dsd_qr_solve` and `dsd_qr_update` at each
 level) and the parts placed beside them (`dsd_qr_gram_sum`, and
-`dsd_qr_filter`, one layout for all four levels). The rotation (86,334 cells)
-and the engine (about 124,000 cells) are laid out whole although they are past
+`dsd_qr_filter`, one layout for all four levels). The rotation (86,008 cells)
+and the engine (123,864 cells) are laid out whole although they are past
 that limit. The rotation has no parts and no size parameter, and the engine's
 sub-modules hold no registers and pass whole context records (tens of
 thousands of ports each), so a layout of one of them alone would time nothing
 of the engine's cycle. `make pnr` lays out the
 units and frames, and the two whole units run as `make pnr-unit
-UNIT=dsd_engine PNR_CELL_LIMIT=125000` and `make pnr-unit UNIT=dsd_rotate
-PNR_CELL_LIMIT=90000`, followed by `make pnr-report UNITS="dsd_engine
+UNIT=dsd_engine PNR_CELL_LIMIT=150000` and `make pnr-unit UNIT=dsd_rotate
+PNR_CELL_LIMIT=120000`, followed by `make pnr-report UNITS="dsd_engine
 dsd_rotate"`.
+
+### Port budgets
+
+Each unit is timed alone, so its ports carry budgets that add up across every
+interface (`syn/pnr/budgets.tcl`, sourced by the layout SDC and by
+`syn/dsd_unit.sdc`, so that a unit's synthesis sees the same figures). Every
+signal between two layouts has a launch figure D, from its launching flop to
+the driver's port, and a capture figure R, from the receiver's port to its
+capturing flop, with D + 225 ps + R = 3,075 ps (the period less the setup
+uncertainty). The 225 ps are an allowance for the wire between the two
+layouts. The driver's port gets an output delay of 225 ps + R and the
+receiver's an input delay of D + 225 ps, so units that meet their own layouts
+also meet the cycle together, within that allowance. A signal that passes
+through a unit (the dispatcher's `disp_eng_valid`, which follows the engines'
+`eng_disp_ready` in the same cycle, or the rotation's two readies, each of
+which follows the other stream's valid) adds the unit's share to both
+neighbours' figures, so the whole chain fits one cycle. Signals not listed
+take D = R = 1,425 ps, and the listed ones take their D from the port delays
+that `make pnr-ports UNIT=...` reports on the unit's synthesized netlist. For
+hold, every unit must keep its outputs until 100 ps after the edge, and every
+unit assumes no earlier change at its inputs. The block's own ports keep the
+1,000 ps of `syn/dsd_top.sdc` for the outside world.
+
+The LLR unit's readies to the engines and to the dispatcher's erasure queue
+come from flops, so the result handshake has no combinational path back into
+the engines.
+
+### Results
 
 | layout | cells after layout | slow corner setup / hold (ps) | fast corner setup / hold (ps) |
 |---|---|---|---|
-| `dsd_regs` | 4,425 | +972.7 / +51.9 | +1024.6 / +33.1 |
-| `dsd_job_proc` | 5,634 | +814.7 / +30.7 | +949.1 / +29.4 |
-| `dsd_input_buf` | 44,239 | +444.4 / +57.5 | +789.1 / +15.0 |
-| `dsd_dispatch` | 26,896 | +505.2 / +26.8 | +800.7 / +20.2 |
-| `dsd_llr` | 55,410 | +432.0 / +40.8 | +759.8 / +20.6 |
-| `dsd_classifier` | 12,454 | +873.6 / +53.6 | +1516.1 / +13.6 |
-| `dsd_rob` | 20,836 | +913.3 / +25.1 | +997.5 / +23.9 |
-| `dsd_packer` | 6,314 | +1332.4 / +38.5 | +1700.8 / +25.7 |
-| `dsd_health` | 10,380 | +722.0 / +56.2 | +900.0 / +35.6 |
-| `dsd_qr_scale` | 78,172 | +1055.9 / +52.0 | +1651.8 / +22.2 |
-| `dsd_qr_gram` | 55,842 | +545.4 / +27.1 | +1326.0 / +24.5 |
-| `dsd_qr_gram_sum` | 35,339 | +724.2 / +40.5 | +1670.2 / +23.4 |
-| `dsd_qr_filter` | 13,384 | +1080.2 / +50.6 | +1605.0 / +32.9 |
-| `dsd_qr_solve`, level 0 | 48,982 | +950.9 / +45.7 | +1723.6 / +24.8 |
-| `dsd_qr_solve`, level 1 | 60,396 | +719.2 / +51.5 | +1636.7 / +24.4 |
-| `dsd_qr_solve`, level 2 | 60,861 | +732.4 / +45.9 | +1639.7 / +25.8 |
-| `dsd_qr_solve`, level 3 | 65,559 | +625.1 / +53.3 | +1550.4 / +24.8 |
-| `dsd_qr_update`, level 0 | 66,785 | +285.7 / +48.4 | +1189.7 / +22.9 |
-| `dsd_qr_update`, level 1 | 58,584 | +286.8 / +47.0 | +1180.1 / +24.1 |
-| `dsd_qr_update`, level 2 | 54,952 | +441.5 / +38.7 | +1270.3 / +23.0 |
-| `dsd_qr_update`, level 3 | 31,146 | +536.7 / +29.6 | +1315.9 / +25.2 |
-| `dsd_rotate` (whole) | 110,841 | +493.2 / +44.7 | +890.0 / +13.6 |
-| `dsd_engine` (whole) | 143,328 | +388.6 / +32.3 | +764.6 / +9.3 |
+| `dsd_regs` | 4,555 | +336.8 / +36.4 | +472.1 / +10.6 |
+| `dsd_job_proc` | 5,602 | +85.5 / +19.8 | +131.2 / +5.9 |
+| `dsd_input_buf` | 43,572 | +135.2 / +46.7 | +236.2 / +15.7 |
+| `dsd_dispatch` | 29,775 | +228.7 / +34.8 | +378.6 / +29.7 |
+| `dsd_llr` | 57,108 | +261.3 / +44.4 | +416.9 / +21.0 |
+| `dsd_classifier` | 12,368 | +328.0 / +34.7 | +460.6 / +14.2 |
+| `dsd_rob` | 18,524 | +218.9 / +11.3 | +405.2 / +18.6 |
+| `dsd_packer` | 6,321 | +1029.5 / +24.3 | +1231.5 / +8.8 |
+| `dsd_health` | 10,400 | +675.7 / +22.9 | +779.4 / +22.6 |
+| `dsd_qr_scale` | 73,676 | +56.3 / +53.2 | +213.5 / +25.4 |
+| `dsd_qr_gram` | 56,125 | +67.2 / +36.8 | +222.1 / +24.4 |
+| `dsd_qr_gram_sum` | 34,801 | +774.2 / +35.9 | +1251.5 / +22.7 |
+| `dsd_qr_filter` | 13,501 | +605.4 / +21.4 | +1015.3 / +24.9 |
+| `dsd_qr_solve`, level 0 | 51,656 | +69.5 / +48.0 | +217.3 / +24.6 |
+| `dsd_qr_solve`, level 1 | 62,840 | +47.9 / +46.9 | +208.0 / +23.5 |
+| `dsd_qr_solve`, level 2 | 61,086 | +54.4 / +55.0 | +219.9 / +24.7 |
+| `dsd_qr_solve`, level 3 | 60,359 | +60.2 / +43.4 | +220.6 / +23.1 |
+| `dsd_qr_update`, level 0 | 65,820 | +52.6 / +44.3 | +212.8 / +20.3 |
+| `dsd_qr_update`, level 1 | 56,102 | +66.1 / +43.1 | +221.7 / +20.9 |
+| `dsd_qr_update`, level 2 | 56,857 | +59.6 / +45.0 | +215.4 / +24.7 |
+| `dsd_qr_update`, level 3 | 34,310 | +94.0 / +40.2 | +233.6 / +20.5 |
+| `dsd_rotate` (whole) | 111,514 | +41.0 / +52.2 | +99.5 / +16.6 |
+| `dsd_engine` (whole) | 142,074 | +242.4 / +28.0 | +312.9 / +6.6 |
 
 Every layout routes every net with no router DRC violation, and the
 equivalence checker proves each routed netlist equal to its RTL (`make
-pnr-report`). The rows of `dsd_job_proc`, `dsd_health`, `dsd_rotate`,
-`dsd_input_buf` and the QR frames and parts are from layouts of the design with
-eight receive antennas (the QR parts with SYNTH_THREADS=2 and PNR_CORES=2, the
-scale frame and the others with 3), and those of `dsd_regs`, `dsd_dispatch`
-and `dsd_llr` from the design with iterative detection. The classifier, the
-reorder buffer, the packer and the engine were not laid out again, so their
-rows are from earlier layouts. The QR scale frame's hold repair needs more
-buffers than the flow allows, as the other frames' did, so it takes the same
-post-clock-tree repair (`syn/pnr/hold.tcl`).
-The register file's and the LLR unit's ports need more edge than their cells'
-area gives, so their dies are drawn at 30 % and 18 % utilisation. The proofs
-hold every x of a reference strictly, and no reference has one. Cell counts include the hold buffers, which are many because
-the ports are timed against an ideal clock at the port. The QR unit's own
-glue around its frames (entry state and output record) is in no layout.
+pnr-report`). All 23 rows come from one set of layouts of the current RTL under
+the port budgets above, each unit with PNR_CORES=3. The QR frames' hold repair
+needs more buffers than the flow allows, so they take a post-clock-tree repair
+(`syn/pnr/hold.tcl`). The register file's and the LLR unit's ports need more
+edge than their cells' area gives, so their dies are drawn at 30 % and 18 %
+utilisation. The proofs hold every x of a reference strictly, and no reference
+has one. Cell counts include the hold buffers. The worst setup figures sit on
+port paths, where the budgets leave the least: the rotation's join of the
+a-priori valid into the sample ready (+41.0 ps) and the QR frames' `out_valid`
+(+47.9 to +94.0 ps), whose launch share is mostly taken by the frame's own
+clock tree.
 
 ## Measured results
 
@@ -239,9 +264,9 @@ hold.
 | dispatcher alone: cells, setup slack, hold slack | met | 16,927 cells, +143.8 ps, +23.0 ps | `make synth-unit UNIT=dsd_dispatch` |
 | LLR unit alone: cells, setup slack, hold slack | met | 33,318 cells, +529.4 ps, +23.0 ps | `make synth-unit UNIT=dsd_llr` |
 | health counters alone: cells, setup slack, hold slack | met | 7,794 cells, +163.0 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
-| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,365,128 cells, −314.8 ps (missed, inside an engine; −6.0 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair (SYNTH_THREADS=2) | `make synth` |
+| whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,372,116 cells, −171.3 ps (missed, inside an engine; +14.8 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair (SYNTH_THREADS=3) | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist with the eight-antenna input (170 s) | `make gls` |
-| unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist | met | 23 layouts, all met (table under Layout) | `make pnr`, `make pnr-report` |
+| unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist, under port budgets that add up across each interface | met | 23 layouts, all met (table under Layout); the wires between units and the top's clock tree are not laid out (known issues) | `make pnr`, `make pnr-report` |
 
 The syntheses of single units from the register file to the health counters,
 and `make synth`, ran with SYNTH_THREADS=3.
@@ -289,39 +314,37 @@ requirements aim at. The run before the eight-antenna tests, targets and
   10 fakeregfile_128x64 tiles instead of 6. The one-port fakeram macros would
   take fewer, but the FIFO writes and reads in the same cycle.
 - Setup timing of the whole design is not closed before layout. `make synth`
-  (16 engines, eight-antenna input, SYNTH_THREADS=2) gives −314.8 ps (total
-  −18.6 ns) at the slow corner, from the side record of stage 1 into the node
-  ring inside one engine, and −352.8 ps on the run before it. One
-  engine alone (`make synth-engine`) gave −35.5 ps before the a-priori rules
-  and +37.4 ps with them, and gives −84.0 ps with the guesses that replaced the
-  wait pass. Its worst paths lie in logic that the guesses left as it was, the
-  ranker's agreement tree in stage 0 (the worst path at +37.4 ps too) and the
-  look-ahead's candidates in stage 1, and synthesis meets by 98 ps by its own
-  estimate of the layout (137 ps for the whole design). The engine's node loop
-  was restructured before so that no decision work waits for the slot's
-  metric: stage 0 copies the issuing enumerator and the heads of every level,
-  the climb's head is picked in stage 2 and written back as its head fields,
-  the sibling's five candidates are selected in stage 1, the product lane is
-  marked by a flop of its own, and the distance is now formed in stage 3 so
-  that the first stage holds one product per lane. Over three such attempts
-  the whole design measured −123.1 ps at best, and the worst path moved
-  between the stages instead of going away. Synthesis trades the spare time of
-  its own layout estimate for area, so the same engine text moves by up to
-  190 ps between runs. The engine laid out whole meets setup by +388.6 ps at
-  the slow corner, so the figure before layout is pessimistic, but the whole
-  design has not been laid out. Outside the engines the worst path is the
-  rotation's first multiply stage (−6.0 ps in `make synth`, −49.9 ps on the
-  run before with lanes for four antennas), from a filter register that
-  synthesis leaves unbuffered, now with a fan-out of 36. The rotation alone
-  meets by +88.9 ps (`make synth-unit UNIT=dsd_rotate`) and after layout by
-  +493.2 ps.
-  The LLR unit's extrinsic stage, which ended the 20 worst paths outside the
-  engines at −142.7 ps in the run before, now forms L_E with one carry chain
-  and no longer shows among them.
+  (16 engines, SYNTH_THREADS=3) gives −171.3 ps (total −15.0 ns) at the slow
+  corner, from the side record of stage 1 into the next stage inside one
+  engine. The engine's node loop was restructured before so that no decision
+  work waits for the slot's metric (stage 0 copies the issuing enumerator and
+  the heads of every level, the climb's head is picked in stage 2, the
+  sibling's candidates are selected in stage 1, the product lane is marked by
+  a flop of its own, and the distance is formed in stage 3), and over three
+  such attempts the worst path moved between the stages instead of going
+  away. Synthesis trades the spare time of its own layout estimate for area,
+  so the same engine text moves by up to 190 ps between runs, and it meets by
+  93 ps by its own estimate of the layout. The engine laid out whole meets
+  setup by +242.4 ps at the slow corner under the port budgets, so the figure
+  before layout is pessimistic, but the whole design has not been laid out.
+  Outside the engines the worst path is the rotation's first multiply stage
+  (+14.8 ps), from a filter register that synthesis leaves unbuffered.
 - Hold before hold repair is −11.5 ps in `make synth`, from the LLR unit's
-  output register into the write data of the reorder buffer's macro. The path
-  crosses two units, so no unit layout holds it, and the whole design has not
-  been laid out, so its repair has not been seen.
+  output register into the write data of the reorder buffer's macro. The
+  port budgets make the LLR unit's layout hold its outputs until 100 ps
+  after the edge and the reorder buffer's layout assume no earlier change,
+  and both meet hold at the fast corner, but the repair has not been seen
+  in one layout of the two.
+- The unit layouts meet budgets, not the top. The wire between two units is
+  an allowance of 225 ps in each budget, and no layout holds it. The few
+  gates in `dsd_top` and `dsd_qr` outside every layout (the idle products,
+  the health taps on handshakes, and the QR unit's entry logic, frame
+  advance, ready, idle and output record) have their share inside the
+  budgets of their neighbours but are timed by no layout. Every unit is
+  timed with an ideal clock at its own clock port, so the budgets assume
+  that the top's clock tree reaches every unit at the same time within the
+  uncertainty of 50 ps, which is not checked. The QR frames' budgets are
+  set by module, one figure for all four levels.
 - On the model, iterative detection with the start path and the same-bit
   reference (detection chapter, "Start path" and "Stage 2 with a-priori
   values") gives I_E 0.9593, 0.9773 and 0.9886 at I_A 0.2, 0.5 and 0.8 on the
@@ -445,3 +468,10 @@ requirements aim at. The run before the eight-antenna tests, targets and
 - `target_slot_cap` cannot put every RE at the cap: the search ends early for
   some REs even at low SNR (37,907 of 38,038 detected REs at the cap, mean
   59.98 of 60 visits).
+- Three assertions of the input buffer's checkers restate how the RTL forms
+  a signal, so only a fault that changes that construction fires them:
+  `assert_stale_popped` and the a-priori checker's `assert_dropped_popped`
+  (the sequence module derives a stale packet from its pop) and
+  `assert_idle_chan_fifo` (idle already requires an empty channel FIFO). The
+  checker's channel and sample lead checks skip rejected jobs, which write no
+  REs to the y FIFO, although the block applies the lead to them too.

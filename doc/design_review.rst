@@ -10,7 +10,8 @@ added the R4 rows, the review of the stage-1 look-ahead added R5-1 and
 R5-2, the review of iterative detection added R6-1 to R6-6, the review of
 the sequence window and the time-out over dropped beats added R7-1 to R7-3,
 the review of its stage 1 and reference metric under priors added R7-4
-and R7-5, and the review of eight receive antennas added R8-1 to R8-5.
+and R7-5, the review of eight receive antennas added R8-1 to R8-5, and the review of
+the register readout and the unit layouts' constraints added R9-1 to R9-3.
 Every row names the test or run that exercises it. Top-level
 tests are ``+test=NAME`` of ``tb_top``, unit tests are the folders of
 ``dv/unit``, and the names in parentheses are phases of a unit test.
@@ -259,4 +260,21 @@ R8-5  minor    NR code invalid, packets sent at NR = 8 (2 A job rejected for its
                5,552 of 12,104 late beats, the rest count
                as idle for the next job, and it times out
                at INPUT_TIMEOUT = 4,096.
+R9-1  serious  One job, abort written as CTRL = 0x3 after The job processor reports aborting until the ``abort_poll`` (16 aborts, k = 5 to 40,
+               5 to 40 sample beats, CTRL read every      cycle in which the register file clears      every read checked against irq),
+               cycle. The read accepted in the cycle      ENABLE and sets ABORT_DONE, so the three     ``job_proc``.
+               after the abort ends returns ABORT 0 and   change at one edge. The checkers assert it.
+               ENABLE 1, and ABORT_DONE still 0. A driver
+               that waits for ABORT = 0 takes the ring to
+               be running.
+R9-2  minor    A descriptor read ends with SLVERR.        HALTED is set from the registered bus-error  ``bus_error_poll`` (SLVERR and DECERR,
+               STATUS.HALTED reads 1 a cycle before       event, in the same cycle as the ENABLE clear with the table empty and with a job),
+               ENABLE reads 0 and BUS_ERROR reads 1.      and BUS_ERROR.                               ``job_proc``.
+R9-3  serious  Unit layouts each take 1,000 ps of input   Per-signal port budgets with D + W + R =     ``make pnr``, ``make pnr-report`` (23
+               and output delay. A driver may use 2,075   3,075 ps and a wire allowance, one table for layouts under the budgets),
+               ps to its port and the receiver another    synthesis and layout, and one earliest       ``make pnr-ports``, ``llr``.
+               2,075 ps, 4,150 ps against a 3,075 ps      change for hold. The LLR unit's readies come
+               window, and both layouts pass. The LLR     from flops.
+               unit's ready follows the engines' valids,
+               a round trip no layout times.
 ===== ======== ========================================== ============================================ =========================================

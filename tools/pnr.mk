@@ -17,8 +17,8 @@ EQ_BUDGET_S ?= 3600
 # for dsd_s1_engine), so a layout of one alone is sized by its ports and times
 # nothing of the engine's cycle. Both are laid out whole, one at a time, with
 # the limit lifted on the command line:
-#   make pnr-unit UNIT=dsd_engine PNR_CELL_LIMIT=125000
-#   make pnr-unit UNIT=dsd_rotate PNR_CELL_LIMIT=90000
+#   make pnr-unit UNIT=dsd_engine PNR_CELL_LIMIT=150000
+#   make pnr-unit UNIT=dsd_rotate PNR_CELL_LIMIT=120000
 PNR_UNITS ?= dsd_regs dsd_job_proc dsd_input_buf dsd_dispatch dsd_llr \
   dsd_classifier dsd_rob dsd_packer dsd_health
 PNR_QR_PARTS ?= dsd_qr_scale dsd_qr_gram dsd_qr_gram_sum dsd_qr_filter \

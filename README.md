@@ -246,7 +246,7 @@ hold.
 | sign BER on 20,160 REs of 8x4 16-QAM at 12.64 dB, defaults, against exhaustive max-log ML (1.0144e-2) | at most 1.25 times | 1.0012 times (1.0156e-2) | `make test` (`target_ber_nr8`) |
 | classifier decisions at eight receive antennas, the settings of `target_classifier` | none promised | 100 % (1,096 of 1,096 groups) | `make test` (`target_classifier_nr8`) |
 | a 14-symbol, 273-PRB job at eight receive antennas (95,550 channel and 91,728 sample beats), every RE against the model | pass | 45,864 REs bit for bit, 183,766 cycles | `make test` (`nr8_long`) |
-| fuzzed jobs checked against the model (seed 1; 2,135 drawn, 860 of them at eight receive antennas with 76 NR mismatches, 22 invalid NR codes, 14 cuts and 2 stalls inside an RE; 639 iterative jobs, 474 of those checked; 60 runs of lost packets in a row, k = 1 to 9: 5, 5, 7, 2, 1, 6, 1, 2 and 31, every job with the code of the interface chapter's table, and 31 recoveries past the window; 28 status writes failing after a failed descriptor fetch; 378 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 85 aborts, 7 of them ignored with the table empty; 123 time-outs declared by the model, 34 of them in or right after a batch with an abort) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
+| fuzzed jobs checked against the model (seed 1; 2,135 drawn, 860 of them at eight receive antennas with 76 NR mismatches, 22 invalid NR codes, 14 cuts and 2 stalls inside an RE; 639 iterative jobs, 474 of those checked; 60 runs of lost packets in a row, k = 1 to 9: 5, 5, 7, 2, 1, 6, 1, 2 and 31, every job with the code of the interface chapter's table, and 31 recoveries past the window; 28 status writes failing after a failed descriptor fetch; 378 jobs sent again after a failed status write, none of them ending as FRAMING_ERROR; 85 aborts, 7 of them ignored with the table empty; 121 time-outs declared by the model, 32 of them in or right after a batch with an abort) | 2,000, no hang, no unflagged corrupted LLR | 2,000 checked, 0 hangs, 0 unflagged corrupted LLRs | `make fuzz` |
 | iterative detection in the block, the same REs and priors as `make apri-measure`: I_E of the extrinsic bytes and sign BER of L_D at I_A 0.2, 0.5 and 0.8 (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 6.94e-4 | `make apri-ber` |
 | iterative detection on the model, BER test's REs with a-priori LLRs at I_A 0.2, 0.5 and 0.8: extrinsic information I_E and sign BER of L_D (floating-point exhaustive max-log MAP with the same clip: I_E 0.9763, 0.9863, 0.9916; BER 5.17e-3, 1.99e-3, 5.2e-4) | none promised | I_E 0.9593, 0.9773, 0.9886; BER 6.43e-3, 2.75e-3, 7.0e-4 | `make apri-measure` |
 | QR unit interval and latency, at NR = 4 and NR = 8 | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
@@ -255,21 +255,24 @@ hold.
 | line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 99.07 % of lines, 98.34 % of branches (12 and 16 points excluded), all 83 required cover points of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 50 rows (30 drawn across the units, four of them replaced when their lines were gone and M30 gone with its line, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, 3 for the engine package and 4 for the lines of eight receive antennas), each unit test from its random initial state: 43 killed, M06, M08, M43, M49, M50 and M51 proved equivalent with eqy, M28 survived without a proof and listed | `make mutants` |
-| one engine: cells, setup slack at 3.125 ns, hold slack | met | 124,242 cells, −84.0 ps (missed), +18.2 ps (run with SYNTH_THREADS=3) | `make synth-engine` |
-| QR unit alone: cells, setup slack, hold slack | met | 247,396 cells, +3.6 ps, +20.5 ps | `make synth-unit UNIT=dsd_qr` |
-| register file alone: cells, setup slack, hold slack | met | 1,847 cells, +1124.1 ps, +28.9 ps | `make synth-unit UNIT=dsd_regs` |
-| job processor alone: cells, setup slack, hold slack | met | 3,679 cells, +330.4 ps, +27.0 ps | `make synth-unit UNIT=dsd_job_proc` |
-| input buffer alone: cells, setup slack, hold slack | met | 34,751 cells, +116.2 ps, +7.0 ps (eight receive antennas, SYNTH_THREADS=3) | `make synth-unit UNIT=dsd_input_buf` |
-| rotation alone: cells, setup slack, hold slack | met | 86,334 cells, +88.9 ps, +22.3 ps | `make synth-unit UNIT=dsd_rotate` |
-| dispatcher alone: cells, setup slack, hold slack | met | 16,927 cells, +143.8 ps, +23.0 ps | `make synth-unit UNIT=dsd_dispatch` |
+| one engine: cells, setup slack at 3.125 ns, hold slack before hold repair | met (setup) | 123,864 cells, −41.2 ps (missed, between the engine's own flops), −64.7 ps | `make synth-engine` |
+| QR unit alone: cells, setup slack, hold slack before hold repair | met (setup) | 247,459 cells, −18.0 ps (missed, in `dsd_qr_dot2` of the level-2 update frame), −64.7 ps | `make synth-unit UNIT=dsd_qr` |
+| register file alone: cells, setup slack, hold slack before hold repair | met (setup) | 1,865 cells, +467.8 ps, −61.5 ps | `make synth-unit UNIT=dsd_regs` |
+| job processor alone: cells, setup slack, hold slack before hold repair | met (setup) | 3,660 cells, +47.9 ps, −61.5 ps | `make synth-unit UNIT=dsd_job_proc` |
+| input buffer alone: cells, setup slack, hold slack before hold repair | met (setup) | 34,090 cells, +136.2 ps, −64.7 ps | `make synth-unit UNIT=dsd_input_buf` |
+| rotation alone: cells, setup slack, hold slack before hold repair | met (setup) | 86,008 cells, +97.6 ps, −58.0 ps | `make synth-unit UNIT=dsd_rotate` |
+| dispatcher alone: cells, setup slack, hold slack before hold repair | met (setup) | 17,069 cells, +165.4 ps, −64.7 ps | `make synth-unit UNIT=dsd_dispatch` |
 | LLR unit alone: cells, setup slack, hold slack | met | 33,318 cells, +529.4 ps, +23.0 ps | `make synth-unit UNIT=dsd_llr` |
-| health counters alone: cells, setup slack, hold slack | met | 7,794 cells, +163.0 ps, +36.4 ps | `make synth-unit UNIT=dsd_health` |
+| health counters alone: cells, setup slack, hold slack before hold repair | met (setup) | 7,754 cells, +263.5 ps, −55.5 ps | `make synth-unit UNIT=dsd_health` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,372,116 cells, −171.3 ps (missed, inside an engine; +14.8 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair (SYNTH_THREADS=3) | `make synth` |
-| synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist with the eight-antenna input (170 s) | `make gls` |
+| synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist of the current RTL (17 s) | `make gls` |
 | unit layouts at both corners (slow and fast), DRC, routing, equivalence of the routed netlist, under port budgets that add up across each interface | met | 23 layouts, all met (table under Layout); the wires between units and the top's clock tree are not laid out (known issues) | `make pnr`, `make pnr-report` |
 
-The syntheses of single units from the register file to the health counters,
-and `make synth`, ran with SYNTH_THREADS=3.
+The syntheses of single units ran with SYNTH_THREADS=2 and the port budgets
+of `syn/pnr/budgets.tcl`, whose hold figure makes every output hold until 100
+ps after the edge, so hold before repair is negative at the output ports and
+is repaired in the layouts. `make synth` and `make synth-engine` ran with
+SYNTH_THREADS=3.
 
 A whole CI run (`.ci/run` in a fresh clone with an empty HOME, which installs
 what it needs and runs `make lint elab test coverage formal mutants`) took 32
@@ -296,11 +299,12 @@ requirements aim at. The run before the eight-antenna tests, targets and
 - The reference model does not compute READY, so the channel lead at NR = 8
   and the sample lead are checked against the chapter's formulas by the input
   buffer's unit test and checker only, not by the model.
-- The QR unit alone meets the clock by +3.6 ps before layout at eight antennas
-  (`make synth-unit UNIT=dsd_qr`, +267.9 ps before), its worst path in the
-  unchanged `dsd_qr_dot2`. Of its parts synthesized alone, `dsd_qr_filter`
-  (−11.1 ps) and `dsd_qr_solve` at level 0 (−4.4 ps) miss before layout, and
-  every part meets after layout (table under Layout).
+- The QR unit synthesized whole misses the clock by −18.0 ps before layout
+  (`make synth-unit UNIT=dsd_qr`), between two registers in `dsd_qr_dot2` of
+  the level-2 update frame. Its frames and parts synthesized for layout
+  meet before layout (the filter by the least, +40.2 ps) and after layout
+  (table under Layout), and the QR unit is laid out only as its frames and
+  parts.
 - The rotation sums all eight antennas at NR = 4 and relies on antennas 4 to
   7 and filter columns 4 to 7 being zero. Its checker asserts this for the
   samples, and the QR unit's test checks the filter columns, but the

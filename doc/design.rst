@@ -1172,11 +1172,10 @@ byte is +9.
 
 The new stage holds 625 flops, and the chosen record grows by the 512 bits
 of ``apri`` and the wider Δ. ``make synth-unit UNIT=dsd_llr`` gives the unit
-33,318 cells with 3,864 registers (1,177 of them in the skid register) and an
-area of 4,761 µm². It meets the 320 MHz clock with a setup slack of +529.4 ps
-at the slow corner before layout, on a path from ``jp_cfg`` into the new
-stage, and +632.7 ps between registers. Hold slack is +23.0 ps at the fast
-corner before hold repair.
+33,722 cells with 3,864 registers (1,177 of them in the skid register) and an
+area of 4,789 µm². Under the port budgets of the unit layouts it meets the
+320 MHz clock with a setup slack of +374.2 ps at the slow corner before
+layout (README, "Layout").
 
 The unit raises ``llr_health_iterative`` together with
 ``llr_health_result_valid``, one cycle after it takes an iterative result, and

@@ -262,7 +262,7 @@ hold.
 | input buffer alone: cells, setup slack, hold slack before hold repair | met (setup) | 34,090 cells, +136.2 ps, −64.7 ps | `make synth-unit UNIT=dsd_input_buf` |
 | rotation alone: cells, setup slack, hold slack before hold repair | met (setup) | 86,008 cells, +97.6 ps, −58.0 ps | `make synth-unit UNIT=dsd_rotate` |
 | dispatcher alone: cells, setup slack, hold slack before hold repair | met (setup) | 17,069 cells, +165.4 ps, −64.7 ps | `make synth-unit UNIT=dsd_dispatch` |
-| LLR unit alone: cells, setup slack, hold slack | met | 33,318 cells, +529.4 ps, +23.0 ps | `make synth-unit UNIT=dsd_llr` |
+| LLR unit alone: cells, setup slack, hold slack before hold repair | met (setup) | 33,722 cells, +374.2 ps, −64.7 ps | `make synth-unit UNIT=dsd_llr` |
 | health counters alone: cells, setup slack, hold slack before hold repair | met (setup) | 7,754 cells, +263.5 ps, −55.5 ps | `make synth-unit UNIT=dsd_health` |
 | whole design, 16 engines: cells, worst setup slack, worst hold slack | met | 2,372,116 cells, −171.3 ps (missed, inside an engine; +14.8 ps outside the engines, in the rotation's first multiply stage), −11.5 ps before hold repair (SYNTH_THREADS=3) | `make synth` |
 | synthesized whole design from X: every control output known after reset, and the smoke test | pass | `reset_known` and `smoke` pass on the 16-engine netlist of the current RTL (17 s) | `make gls` |

@@ -1175,7 +1175,7 @@ of ``apri`` and the wider Δ. ``make synth-unit UNIT=dsd_llr`` gives the unit
 33,722 cells with 3,864 registers (1,177 of them in the skid register) and an
 area of 4,789 µm². Under the port budgets of the unit layouts it meets the
 320 MHz clock with a setup slack of +374.2 ps at the slow corner before
-layout (README, "Layout").
+layout.
 
 The unit raises ``llr_health_iterative`` together with
 ``llr_health_result_valid``, one cycle after it takes an iterative result, and

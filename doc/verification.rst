@@ -1149,10 +1149,10 @@ Figures
 ================================ ========== ========== =======================
 Tests                            Line       Branch     Make target
 ================================ ========== ========== =======================
-unit and top-level tests         99.07 %    98.34 %    ``make coverage``
+unit and top-level tests         99.08 %    98.34 %    ``make coverage``
 ================================ ========== ========== =======================
 
-The run of the CI run below missed 9 of 972 line points and 24 of 1,442
+The CI run below missed 9 of 973 line points and 24 of 1,444
 branch points (12 and 16 more are excluded), which
 ``build/coverage/missed.txt`` lists after a run.
 Every required cover point of the plan was hit, and ``stall_axi_r`` and
@@ -1260,8 +1260,7 @@ still gave one of 10.5 MB. The unit testbenches' largest functions are up to
 (``tb_classifier``, 790 s) under a load of 45. The top-level tests run in 1
 to 5 seconds each in Verilator, except ``counters`` (11 s), ``sink_stall``
 (29 s), ``fuzz_quick`` (43 s) and ``reg_meet`` (58 s). In a CI run on 8
-free cores from an empty cache, the whole ``.ci/run`` took 1,907 s with the
-eight-antenna tests and targets in the design, against 1,650 s before them.
+cores from an empty cache, the whole ``.ci/run`` took 1,028 s.
 
 In the read-write case of ``reg_meet`` the register read returns on the
 clock edge that the port monitor records it on. The two run in either order,

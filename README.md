@@ -252,9 +252,9 @@ hold.
 | QR unit interval and latency, at NR = 4 and NR = 8 | 16 cycles | 16 cycles, latency 161 cycles | `make test` (`qr`) |
 | node visits per busy engine cycle, random load / cap-60 load | 1 | 0.953 / 0.963 | `make test` (`engine`) |
 | issue slots beyond the visits of any RE, not counting the passes that prepare an extended level (plain, decided, extended, re-run and resumed runs) | at most 2 | 2 (1 for extended runs) | `make test` (`engine`) |
-| line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 99.07 % of lines, 98.34 % of branches (12 and 16 points excluded), all 83 required cover points of the test plan hit | `make coverage` |
+| line and branch coverage of `rtl/`, unit and top-level tests | 90 % each | 99.08 % of lines, 98.34 % of branches (12 and 16 points excluded), all 83 required cover points of the test plan hit | `make coverage` |
 | formal proofs (11, at small sizes) | all proved | all 11 proved | `make formal` |
-| mutants killed or proved equivalent | 30, at most 2 waived | 50 rows (30 drawn across the units, four of them replaced when their lines were gone and M30 gone with its line, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, 3 for the engine package and 4 for the lines of eight receive antennas), each unit test from its random initial state: 43 killed, M06, M08, M43, M49, M50 and M51 proved equivalent with eqy, M28 survived without a proof and listed | `make mutants` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 50 rows (30 drawn across the units, five of them replaced when their lines were gone and M30 gone with its line, 3 for the health counters, 3 for the classifier, 8 for the RTL of iterative detection, two of them replaced when their lines were gone, 3 for the engine package and 4 for the lines of eight receive antennas), each unit test from its random initial state: 43 killed, M06, M08, M43, M49, M50 and M51 proved equivalent with eqy, M28 survived without a proof and listed | `make mutants` |
 | one engine: cells, setup slack at 3.125 ns, hold slack before hold repair | met (setup) | 123,864 cells, −41.2 ps (missed, between the engine's own flops), −64.7 ps | `make synth-engine` |
 | QR unit alone: cells, setup slack, hold slack before hold repair | met (setup) | 247,459 cells, −18.0 ps (missed, in `dsd_qr_dot2` of the level-2 update frame), −64.7 ps | `make synth-unit UNIT=dsd_qr` |
 | register file alone: cells, setup slack, hold slack before hold repair | met (setup) | 1,865 cells, +467.8 ps, −61.5 ps | `make synth-unit UNIT=dsd_regs` |
@@ -275,12 +275,11 @@ is repaired in the layouts. `make synth` and `make synth-engine` ran with
 SYNTH_THREADS=3.
 
 A whole CI run (`.ci/run` in a fresh clone with an empty HOME, which installs
-what it needs and runs `make lint elab test coverage formal mutants`) took 32
-minutes (1,907 s) on 8 cores, with the compiler cache empty at the start: 113
-tests passed in `make test`, 102 in `make coverage`, 11 proofs, and 50 mutant
-rows with 6 equivalence jobs (M28 listed). That is past the half hour that the
-requirements aim at. The run before the eight-antenna tests, targets and
-`nr8_long` took 1,650 s, and their time was not measured apart.
+what it needs and runs `make lint elab test coverage formal mutants`) took 17
+minutes (1,028 s) on 8 cores, with the compiler cache empty at the start and
+`make fuzz` and single-unit syntheses running beside it for part of the time:
+115 tests passed in `make test`, 104 in `make coverage`, 11 proofs, and 50
+mutant rows with 6 equivalence jobs (M28 listed).
 
 ## Known issues
 

@@ -122,9 +122,11 @@ waits for the next job. One that lands before, because it cut the packet or
 came in the cycle after a framing error, is judged by the job in the done
 state, so d = W + 1 is stale at once (``judge_done_q``). On a framing error or
 a time-out both intakes stop taking the job's beats two cycles later, and the
-rest of its packets is left to the jobs behind, which drop it. The job's input is reported ended once its filler groups and samples
-have left, so the next job starts after them, four cycles per group (one per
-filler sample) when the QR unit and the rotation keep up.
+rest of its packets is left to the jobs behind, which drop it. The job's
+input is reported ended once its filler groups and samples have been built,
+the last group in the output register, so the next job starts after them,
+four cycles per group (one per filler sample) when the QR unit and the
+rotation keep up.
 
 The three intakes (``dsd_input_chan``, ``dsd_input_rx`` and ``dsd_input_apri``)
 share this logic in ``dsd_input_seq``, so a change to the sequence rule is made

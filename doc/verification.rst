@@ -1044,7 +1044,7 @@ sign BER of 8x4 16-QAM      0.010156 against 0.010144 for exhaustive ML,   ``mak
                             ratio 1.0012 against 1.25, no RE erased        (``target_ber_nr8``)
 classifier at NR = 8        1,096 of 1,096 groups equal to the             ``make test``
                             floating-point rule, no limit                  (``target_classifier_nr8``)
-14 x 273 PRBs at NR = 8     183,766 cycles, 45,864 REs equal to the model  ``make test``
+14 x 273 PRBs at NR = 8     183,767 cycles, 45,864 REs equal to the model  ``make test``
                                                                            (``top_nr8_long``)
 =========================== ============================================== =======================
 

@@ -328,7 +328,7 @@ Bits not in the table are written as 0.
 Code Name           Meaning
 ==== ============== ================================================================
 0    OK             Every RE detected or erased for a reason in its own input.
-1    FIELD_ERROR    Descriptor rejected. No LLR packet. Both input packets drained.
+1    FIELD_ERROR    Descriptor rejected. No LLR packet. Input packets drained.
 2    BUS_ERROR      Not written (the bus failed). Reported through IRQ and STATUS.
 3    LENGTH_ERROR   An input packet was short, long or misframed.
 4    FRAMING_ERROR  An input packet carried the wrong job sequence number.
@@ -540,7 +540,14 @@ sample and 95,550 channel beats, and every beat count of the block is 17 bits
 wide (``BEAT_COUNT_W``) to hold them.
 
 A rejected descriptor's packets are drained by the same rules, and produce no
-output.
+output. A rejected descriptor with SYM_COUNT or PRB_COUNT 0 needs no packet. A
+packet sent for it is drained to its TLAST unless its input ends first, and
+without one its input ends at the start beat of a later job (d from 1 to W),
+or at the input time-out when none comes. Until then a stream without its
+packet counts toward the time-out as one that still owes the job beats. On
+the a-priori stream of such a descriptor with APRI = 1 only an iterative job
+behind it sends that start beat, so with plain jobs behind it the descriptor
+waits for the time-out.
 
 Lost packets
 ~~~~~~~~~~~~

@@ -545,9 +545,11 @@ packet sent for it is drained to its TLAST unless its input ends first, and
 without one its input ends at the start beat of a later job (d from 1 to W),
 or at the input time-out when none comes. Until then a stream without its
 packet counts toward the time-out as one that still owes the job beats. On
-the a-priori stream of such a descriptor with APRI = 1 only an iterative job
-behind it sends that start beat, so with plain jobs behind it the descriptor
-waits for the time-out.
+the a-priori stream of such a descriptor with APRI = 1 only the a-priori
+packet of a later iterative job sends that start beat, also when the host
+sends it early as `Taking the packet`_ allows. So once the descriptor has
+taken its own channel and sample packets, it waits for the time-out unless
+such a start beat comes first.
 
 Lost packets
 ~~~~~~~~~~~~

@@ -450,6 +450,17 @@ mutant rows with 6 equivalence jobs (M28 listed).
   allowance at an abort, and whether the running job's input waits for the
   end of a stale packet that it is dropping. The model's readings are listed
   in `dv/model/README.rst` ("Where the specification is silent").
+- The job-level model ends a rejected descriptor with a zero count too early
+  when its channel packet is left out and the next job's channel start beat
+  is taken before the descriptor's input starts. A sample start beat of the
+  descriptor's own that the block then takes in the descriptor's first input
+  cycle is its own packet to the block (STALE_PACKETS 0), and stale to the
+  model (1). This was seen in a top-level test of the case that is not in the
+  suite, at NR = 4, with that beat held back by 2 to 16 cycles behind the
+  previous job's last beat; the mirror case, with the channel beat late,
+  passes. No
+  test in the suite reaches a zero-count rejected descriptor without a
+  packet, at NR = 8, or with APRI = 1.
 - At the top level the a-priori stream's window and held beats are checked
   against the model cycle by cycle (`apri_plain_mix`, `apri_lost_packet`,
   `apri_stale_age`), but its drain allowance is not: `apri_timeout` sends the
